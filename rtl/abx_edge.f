@@ -1,0 +1,2 @@
++define+ABX_BUILD_EDGE
+-f rtl/abx_common.f

@@ -1,0 +1,1 @@
+-f rtl/abx_common.f

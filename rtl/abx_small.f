@@ -1,0 +1,2 @@
++define+ABX_BUILD_SMALL
+-f rtl/abx_common.f

@@ -1,0 +1,59 @@
+// Build configuration
+
+package abx_cfg_pkg;
+
+`ifdef ABX_BUILD_EDGE
+  localparam string BUILD_NAME = "edge";
+  localparam int unsigned BUILD_ID = 1;
+  localparam int unsigned ARRAY_ROWS = 32;
+  localparam int unsigned ARRAY_COLS = 16;
+  localparam int unsigned SUPER_M = 128;
+  localparam int unsigned SUPER_N = 128;
+  localparam int unsigned K_STEP = 256;
+  localparam int unsigned SPAD_BYTES = 256 * 1024;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned NUM_QUEUES = 4;
+  localparam bit FP_ENABLE = 1'b0;
+  localparam int unsigned POST_LANES = 8;
+`elsif ABX_BUILD_SMALL
+  // Reduced simulation build with every format enabled
+  localparam string BUILD_NAME = "small";
+  localparam int unsigned BUILD_ID = 2;
+  localparam int unsigned ARRAY_ROWS = 8;
+  localparam int unsigned ARRAY_COLS = 8;
+  localparam int unsigned SUPER_M = 32;
+  localparam int unsigned SUPER_N = 64;
+  localparam int unsigned K_STEP = 64;
+  localparam int unsigned SPAD_BYTES = 32 * 1024;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned NUM_QUEUES = 4;
+  localparam bit FP_ENABLE = 1'b1;
+  localparam int unsigned POST_LANES = 4;
+`else
+  localparam string BUILD_NAME = "server";
+  localparam int unsigned BUILD_ID = 0;
+  localparam int unsigned ARRAY_ROWS = 64;
+  localparam int unsigned ARRAY_COLS = 32;
+  localparam int unsigned SUPER_M = 256;
+  localparam int unsigned SUPER_N = 256;
+  localparam int unsigned K_STEP = 512;
+  localparam int unsigned SPAD_BYTES = 1024 * 1024;
+  localparam int unsigned AXI_DATA_W = 512;
+  localparam int unsigned NUM_QUEUES = 8;
+  localparam bit FP_ENABLE = 1'b1;
+  localparam int unsigned POST_LANES = 16;
+`endif
+
+  // Sizes common to every build
+  localparam int unsigned NUM_CTX = 8;
+  localparam int unsigned NUM_BANKS = 16;
+  localparam int unsigned MAX_JOBS_PER_QUEUE = 4;
+  localparam int unsigned MAX_DBUFS = 8;
+  localparam int unsigned MAX_CHAIN = 10;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_MAX_RD = 64;
+  localparam int unsigned AXI_MAX_WR = 32;
+  localparam int unsigned CSR_ADDR_W = 16;
+
+endpackage
