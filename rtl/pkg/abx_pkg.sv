@@ -433,12 +433,13 @@ package abx_pkg;
   } q_err_t;
 
   // Error log codes for queue-level events, beside the status codes
-  localparam logic [7:0] LOG_RING_AVAIL = 8'h20;
-  localparam logic [7:0] LOG_RING_AXI = 8'h21;
-  localparam logic [7:0] LOG_USED_AXI = 8'h22;
-  localparam logic [7:0] LOG_LOCKED_WRITE = 8'h23;
-  localparam logic [7:0] LOG_ENABLE_FAIL = 8'h24;
+  localparam logic [7:0] LOG_RING_CORRUPT = 8'h20;
+  localparam logic [7:0] LOG_RING_READ_ERROR = 8'h21;
+  localparam logic [7:0] LOG_RING_WRITE_ERROR = 8'h22;
+  localparam logic [7:0] LOG_ENABLE_FAILED = 8'h23;
+  localparam logic [7:0] LOG_REG_LOCKED = 8'h24;
   localparam logic [7:0] LOG_STRAY_RESPONSE = 8'h25;
+  localparam logic [7:0] LOG_NOT_RETURNED = 8'h26;
 
   // Element size in bytes of an output format
   function automatic logic [2:0] out_bytes(fmt_out_e f);

@@ -1,0 +1,37 @@
+# Elaboration check: no latch, loop, undriven or multiply driven net
+yosys -import
+set build $::env(ABX_BUILD)
+set out $::env(ABX_OUT)
+set defs {}
+if {$build eq "edge"} { set defs {-D ABX_BUILD_EDGE} }
+if {$build eq "small"} { set defs {-D ABX_BUILD_SMALL} }
+set files {}
+set flist [open rtl/abx_common.f]
+foreach line [split [read $flist] "\n"] {
+  if {[string trim $line] ne ""} { lappend files [string trim $line] }
+}
+close $flist
+read_slang {*}$defs --top abx_top {*}$files
+yosys hierarchy -check -top abx_top
+yosys proc
+
+# Find undriven nets: the frontend drives them from an x constant
+yosys write_rtlil $out/elab_proc.il
+set il [open $out/elab_proc.il]
+set undriven 0
+set module ""
+foreach line [split [read $il] "\n"] {
+  if {[regexp {^module (\S+)} $line -> name]} { set module $name }
+  if {[regexp {connect \\\S+ (\d+'[01]*x[01x]*)} $line -> value]} {
+    puts "undriven: $module: $line"
+    incr undriven
+  }
+}
+close $il
+if {$undriven > 0} { error "elab: $undriven undriven net connections" }
+
+yosys flatten
+yosys {select -assert-none t:$dlatch t:$adlatch t:$dlatchsr}
+yosys check -assert
+yosys tee -q -o $out/stat.txt stat
+puts "elab: $build clean"
