@@ -1,5 +1,17 @@
 rtl/pkg/abx_cfg_pkg.sv
 rtl/pkg/abx_pkg.sv
+rtl/lib/abx_secded_pkg.sv
+rtl/lib/abx_prio_enc.sv
+rtl/lib/abx_onehot_to_idx.sv
+rtl/lib/abx_rr_arb.sv
+rtl/lib/abx_ram_sp.sv
+rtl/lib/abx_ram_1r1w.sv
+rtl/lib/abx_fifo.sv
+rtl/lib/abx_fifo_ram.sv
+rtl/lib/abx_reg_slice.sv
+rtl/lib/abx_pipe.sv
+rtl/lib/abx_secded_enc.sv
+rtl/lib/abx_secded_dec.sv
 rtl/csr/abx_csr.sv
 rtl/ras/abx_ras.sv
 rtl/ring/abx_ring.sv
