@@ -1,0 +1,267 @@
+#!/usr/bin/env bash
+# Build the top-level testbench for one build and run its test list
+
+set -u
+
+usage() {
+  cat <<'USAGE'
+usage: dv/run_tests.sh [options] BUILD
+
+BUILD is small, server or edge.
+
+  -f FILE   RTL file list (default rtl/abx_BUILD.f)
+  -o DIR    build folder (default build/tb/BUILD)
+  -l FILE   test list (default dv/tests/BUILD.list)
+  -k FILE   known failures (default dv/tests/known_failures.list)
+  -r FILE   register header (default sw/include/abx_regs.h)
+  -t NAME   run only this test of the list (repeatable)
+  -p N      run N tests at a time (default 1)
+  -T SEC    wall-clock limit per test (default 900)
+  -n        skip the build and reuse the folder's binary
+USAGE
+}
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+
+filelist=""
+outdir=""
+testlist=""
+known="dv/tests/known_failures.list"
+header="sw/include/abx_regs.h"
+only=()
+parallel=1
+limit=900
+skip_build=0
+
+while getopts "f:o:l:k:r:t:p:T:nh" opt; do
+  case $opt in
+    f) filelist=$OPTARG ;;
+    o) outdir=$OPTARG ;;
+    l) testlist=$OPTARG ;;
+    k) known=$OPTARG ;;
+    r) header=$OPTARG ;;
+    t) only+=("$OPTARG") ;;
+    p) parallel=$OPTARG ;;
+    T) limit=$OPTARG ;;
+    n) skip_build=1 ;;
+    h) usage; exit 0 ;;
+    *) usage; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+if [ $# -ne 1 ]; then
+  usage
+  exit 2
+fi
+build=$1
+
+case $build in
+  small) defines=(+define+ABX_BUILD_SMALL) ;;
+  server) defines=() ;;
+  edge) defines=(+define+ABX_BUILD_EDGE) ;;
+  *) echo "unknown build $build"; exit 2 ;;
+esac
+filelist=${filelist:-rtl/abx_$build.f}
+outdir=${outdir:-build/tb/$build}
+testlist=${testlist:-dv/tests/$build.list}
+
+# Read the test list: name, then optional plusargs
+names=()
+args=()
+if [ ! -f "$testlist" ]; then
+  echo "test list $testlist not found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+while read -r name rest; do
+  case $name in ''|'#'*) continue ;; esac
+  if [ ${#only[@]} -gt 0 ]; then
+    keep=0
+    for wanted in "${only[@]}"; do [ "$wanted" = "$name" ] && keep=1; done
+    [ $keep -eq 1 ] || continue
+  fi
+  names+=("$name")
+  args+=("$rest")
+done < "$testlist"
+total=${#names[@]}
+if [ "$total" -eq 0 ]; then
+  echo "no tests selected from $testlist"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Known failures: name and reason
+declare -A known_reason=()
+if [ -f "$known" ]; then
+  while read -r name reason; do
+    case $name in ''|'#'*) continue ;; esac
+    known_reason[$name]=$reason
+  done < "$known"
+fi
+
+mkdir -p "$outdir/gen" "$outdir/logs"
+binary="$outdir/obj/abx_tb"
+
+# Fail every test when the testbench cannot be built
+fail_all() {
+  local name unknown=0 known_count=0
+  echo "$1"
+  for name in "${names[@]}"; do
+    if [ -n "${known_reason[$name]+x}" ]; then
+      known_count=$((known_count + 1))
+    else
+      unknown=$((unknown + 1))
+    fi
+  done
+  echo "known failures: $known_count"
+  echo "0 passed, $unknown failed"
+  [ "$unknown" -eq 0 ] && exit 0
+  exit 1
+}
+
+if [ $skip_build -eq 0 ]; then
+  # Convert the register header into a package
+  if [ ! -f "$header" ]; then
+    fail_all "register header $header not found"
+  fi
+  echo "converting $header"
+  {
+    echo "// Register constants converted from the C register header"
+    echo "package abx_tb_regs_pkg;"
+    sed -n -E 's/^[[:space:]]*#[[:space:]]*define[[:space:]]+([A-Za-z_][A-Za-z0-9_]*)[[:space:]]+(.+)$/\1 \2/p' "$header" |
+      sed -E 's#/\*.*\*/##; s#//.*$##; s/[[:space:]]+$//' |
+      grep -Ev '^[A-Za-z0-9_]+ *$' |
+      grep -Ev '^[A-Za-z0-9_]+ .*["{]' |
+      sed -E 's/\((u?int(8|16|32|64)_t)\)//g' |
+      sed -E 's/\b0[xX]([0-9a-fA-F]+)[uUlL]*\b/64'"'"'h\1/g; s/\b([0-9]+)[uUlL]+\b/\1/g' |
+      sed -E 's/^([A-Za-z0-9_]+) (.*)$/  localparam longint unsigned \1 = \2;/'
+    echo "endpackage"
+  } > "$outdir/gen/abx_tb_regs_pkg.sv"
+
+  # Pick up the reference model when it is in the tree
+  model_define=()
+  model_sources=()
+  if [ -f dv/model/abx_model_pkg.sv ]; then
+    model_define=(+define+ABX_TB_MODEL)
+    model_sources=(dv/model/abx_model_pkg.sv)
+    for source in dv/model/abx_model*.c; do [ -f "$source" ] && model_sources+=("$root/$source"); done
+  else
+    echo "reference model not found, tests that need it will fail"
+  fi
+
+  if [ ! -f "$filelist" ]; then
+    fail_all "RTL file list $filelist not found"
+  fi
+  echo "building $build testbench from $filelist into $outdir"
+  start=$(date +%s)
+  # The testbench is behavioural code outside the RTL lint rules, so its lint and
+  # style warnings are off here; the lint target covers the RTL.
+  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 \
+      -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+      --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
+      -CFLAGS "-I$root/dv/model" \
+      +incdir+dv/tb "${defines[@]}" "${model_define[@]}" \
+      "$outdir/gen/abx_tb_regs_pkg.sv" -f "$filelist" \
+      dv/tb/abx_tb_cfg_pkg.sv "${model_sources[@]}" dv/tb/abx_tb_pkg.sv \
+      dv/tb/abx_axil_if.sv dv/tb/abx_tb_irq_if.sv dv/tb/abx_axi_mem.sv dv/tb/abx_tb_axi_mgr.sv \
+      dv/tb/abx_tb_top.sv > "$outdir/build.log" 2>&1; then
+    grep -m 10 -E '%Error' "$outdir/build.log"
+    fail_all "testbench build failed, see $outdir/build.log"
+  fi
+  echo "built in $(( $(date +%s) - start )) s"
+fi
+if [ ! -x "$binary" ]; then
+  fail_all "no testbench binary at $binary"
+fi
+
+# Run one test and leave its verdict in a file
+run_one() {
+  local index=$1 name=$2 plusargs=$3
+  local tag
+  tag=$(printf '%03d_%s' "$index" "$name")
+  local log="$outdir/logs/$tag.log" verdict="$outdir/logs/$tag.verdict"
+  local start status line reason
+  start=$(date +%s)
+  # shellcheck disable=SC2086
+  timeout "$limit" "$binary" +TEST="$name" $plusargs > "$log" 2>&1
+  status=$?
+  line=$(grep -m 1 -E "^TEST $name (PASS|FAIL)" "$log")
+  if [ "$line" = "TEST $name PASS" ] && [ $status -eq 0 ]; then
+    reason=""
+  elif [ -n "$line" ] && [ "${line#TEST $name FAIL}" != "$line" ]; then
+    reason=${line#TEST $name FAIL: }
+  elif [ $status -eq 124 ]; then
+    reason="timed out after $limit s"
+  else
+    reason="no verdict, exit code $status: $(grep -m 1 -E '%Error|Assertion|ERROR' "$log")"
+  fi
+  printf '%s\t%s\t%s\n' "$name" "$(( $(date +%s) - start ))" "$reason" > "$verdict"
+}
+
+passed=0
+failed=0
+expected=0
+expected_names=()
+declare -A reported=()
+
+# Print and count one finished test
+report() {
+  local index=$1 name=${names[$1]} verdict seconds reason note
+  verdict="$outdir/logs/$(printf '%03d_%s' "$index" "$name").verdict"
+  if [ ! -f "$verdict" ]; then
+    seconds=0
+    reason="did not run"
+  else
+    IFS=$'\t' read -r _ seconds reason < "$verdict"
+  fi
+  reported[$index]=1
+  if [ -z "$reason" ]; then
+    passed=$((passed + 1))
+    note=""
+    [ -n "${known_reason[$name]+x}" ] && note=" (listed as a known failure, now passes)"
+    printf '[%2d/%d] %-28s PASS %5s s%s\n' $((index + 1)) "$total" "$name" "$seconds" "$note"
+  elif [ -n "${known_reason[$name]+x}" ]; then
+    expected=$((expected + 1))
+    expected_names+=("$name")
+    printf '[%2d/%d] %-28s KNOWN FAILURE %5s s: %s (%s)\n' $((index + 1)) "$total" "$name" \
+      "$seconds" "$reason" "${known_reason[$name]}"
+  else
+    failed=$((failed + 1))
+    printf '[%2d/%d] %-28s FAIL %5s s: %s\n' $((index + 1)) "$total" "$name" "$seconds" "$reason"
+  fi
+}
+
+# Report every launched test whose verdict is in
+report_finished() {
+  local index
+  for index in "${!names[@]}"; do
+    [ "$index" -lt "$launched" ] || break
+    [ -n "${reported[$index]+x}" ] && continue
+    [ -f "$outdir/logs/$(printf '%03d_%s' "$index" "${names[$index]}").verdict" ] && report "$index"
+  done
+}
+
+rm -f "$outdir"/logs/*.verdict "$outdir"/logs/*.log
+echo "running $total tests from $testlist"
+running=0
+launched=0
+for index in "${!names[@]}"; do
+  run_one "$index" "${names[$index]}" "${args[$index]}" &
+  launched=$((index + 1))
+  running=$((running + 1))
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+    report_finished
+  fi
+done
+wait
+report_finished
+for index in "${!names[@]}"; do
+  [ -n "${reported[$index]+x}" ] || report "$index"
+done
+
+echo "known failures: $expected${expected_names[*]:+ (${expected_names[*]})}"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
