@@ -15,6 +15,7 @@ rtl/lib/abx_secded_dec.sv
 rtl/csr/abx_csr.sv
 rtl/ras/abx_ras.sv
 rtl/ring/abx_ring.sv
+rtl/cmpl/abx_cmpl_queue.sv
 rtl/cmpl/abx_cmpl.sv
 rtl/seq/abx_seq.sv
 rtl/rdma/abx_rdma.sv

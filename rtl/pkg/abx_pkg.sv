@@ -40,7 +40,7 @@ package abx_pkg;
   localparam int unsigned PASS_SEQ_W = 2;
   localparam int unsigned PASS_ID_W = 4;
   localparam int unsigned LD_TAG_W = 5;
-  localparam int unsigned CW_TAG_W = 5;
+  localparam int unsigned CW_TAG_W = 7;
   localparam int unsigned SPAD_RD_LAT = 4;
 
   // Scratchpad regions, in lines
@@ -425,9 +425,10 @@ package abx_pkg;
     logic [63:0] addr;
   } err_log_t;
 
-  // Queue-level faults that put a queue into needs-reset
+  // Queue events for the error log. Ring codes put the queue into needs-reset.
   typedef struct packed {
     qid_t        qid;
+    logic [15:0] head;
     logic [7:0]  code;
     logic [63:0] addr;
   } q_err_t;
