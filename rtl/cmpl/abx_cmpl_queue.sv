@@ -13,6 +13,7 @@ module abx_cmpl_queue
   input  q_cfg_t               i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                 i_clear,
+  input  logic                 i_stop,
   input  logic                 i_push,
   input  ctx_t                 i_push_ctx,
   input  logic [15:0]          i_push_head,
@@ -85,6 +86,7 @@ module abx_cmpl_queue
   logic      [CNT_W-1:0]       part0_n_r;
   logic      [OUT_W-1:0]       outstanding_r;
   logic                        ring_err_r;
+  logic                        drop_r;
   logic      [15:0]            used_idx_r;
   logic      [63:0]            part0_addr_r;
   logic      [63:0]            part1_addr_r;
@@ -295,6 +297,7 @@ module abx_cmpl_queue
       part0_n_r <= '0;
       outstanding_r <= '0;
       ring_err_r <= 1'b0;
+      drop_r <= 1'b0;
       used_idx_r <= '0;
       step_log_valid_r <= 1'b0;
     end else begin
@@ -371,6 +374,7 @@ module abx_cmpl_queue
         ST_WAIT: begin
           if (outstanding_r == '0 && !rsp_comp) begin
             state_r <= ring_err_r ? ST_FAILED : ST_IDX;
+            drop_r <= drop_r || (ring_err_r && i_stop);
           end
         end
 
@@ -385,6 +389,7 @@ module abx_cmpl_queue
           if (rsp_idx) begin
             if (i_rsp.err) begin
               state_r <= ST_FAILED;
+              drop_r <= drop_r || i_stop;
             end else begin
               used_idx_r <= used_idx_r + 16'(batch_r);
               popped = batch_r;
@@ -393,13 +398,20 @@ module abx_cmpl_queue
           end
         end
 
-        // The used ring failed: drop finished records, each logged as not returned
+        // The used ring failed: hold the records until the queue reset retries
+        // them once, and drop them with a log entry if that fails too.
         ST_FAILED: begin
-          if (count_r != '0 && rec_final_r[fail_slot] && !step_log_valid_r) begin
-            step_log_valid_r <= 1'b1;
-            step_log_r <= '{qid: qid_t'(QID), head: rec_head_r[fail_slot],
-                            code: LOG_NOT_RETURNED, addr: 64'd0};
-            popped = CNT_W'(1);
+          if (drop_r) begin
+            if (count_r != '0 && rec_final_r[fail_slot] && !step_log_valid_r) begin
+              step_log_valid_r <= 1'b1;
+              step_log_r <= '{qid: qid_t'(QID), head: rec_head_r[fail_slot],
+                              code: LOG_NOT_RETURNED, addr: 64'd0};
+              popped = CNT_W'(1);
+            end
+          end else if (i_stop) begin
+            ring_err_r <= 1'b0;
+            drop_r <= 1'b1;
+            state_r <= ST_IDLE;
           end
         end
 

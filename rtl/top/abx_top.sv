@@ -383,6 +383,7 @@ module abx_top
     .i_rst_n            (i_rst_n),
     .i_q_cfg            (q_cfg),
     .i_q_clear          (q_clear),
+    .i_q_stop           (q_stop),
     .i_accept_valid     (accept_valid),
     .o_accept_ready     (accept_ready),
     .i_accept           (accept),
