@@ -17,6 +17,9 @@ rtl/ras/abx_ras.sv
 rtl/ring/abx_ring.sv
 rtl/cmpl/abx_cmpl_queue.sv
 rtl/cmpl/abx_cmpl.sv
+rtl/seq/abx_seq_pkg.sv
+rtl/seq/abx_seq_load.sv
+rtl/seq/abx_seq_issue.sv
 rtl/seq/abx_seq.sv
 rtl/rdma/abx_rdma.sv
 rtl/wdma/abx_wdma.sv
