@@ -1458,7 +1458,54 @@ Performance targets
 Ring protocol model findings
 ----------------------------
 
-.. note::
+Two Murphi models check the ring protocol (``make model``). The message model
+has one queue of size 2 with indices modulo 4, three jobs, one context, one
+disable and one reset per run. It leaves out the second queue, the chain walk,
+AXI errors, indirect tables and interrupts. The pipeline model runs cycle by
+cycle with three contexts, two queues with return FIFOs of depth 2, a queue
+reset or none per queue and at most two ring faults. It leaves out the ordered
+bit, disable, doorbells, write credits, malformed chains and D-write errors.
+Both check ownership, order, loss and duplication, and deadlock. The rules
+below came out of them and hold for the block.
 
-   Placeholder. The findings of the ring protocol models, and the decisions
-   they required, will be entered here.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case found by the models
+     - Rule
+   * - A queue reset or used-ring error lands in the cycle the walker accepts
+       the queue's next entry. A one-cycle abort misses the new context, which
+       is never dispatched or returned, and the reset never finishes.
+     - The abort of a queue is a level held for the whole reset or needs-reset
+       state and covers every context the queue owns, including one accepted
+       in the same cycle.
+   * - A released context still named by its return record is reused by
+       another queue, and that queue's reset aborts the other job.
+     - A released context's result is kept in its return record without the
+       context number. An abort reaches only contexts the queue owns.
+   * - A context released at abort while one of its reads is in flight starts
+       a new transaction under the same tag, and the stale response is taken
+       for the new one.
+     - A context is released only after every transaction it issued has its
+       response or has been marked dead.
+   * - The walker idles after clearing NO_NOTIFY without reading avail.idx
+       again, and a job posted in between is never seen.
+     - A queue idles only after an avail.idx read issued after the clear's B
+       response, with the doorbell latch clear.
+   * - Work is posted and the doorbell rung while the queue is disabled.
+     - A successful enable acts as a doorbell.
+   * - A disable between an entry read and its acceptance, followed by a
+       rewind of the consumed index, accepts a job twice.
+     - Disable never moves LAST_AVAIL back. Entries read but not accepted are
+       read again after the next enable.
+   * - A stale avail.idx response of the old ring answers the first read after
+       reset done.
+     - Reset done waits for every read and write of the queue, dead or not.
+   * - A used-ring error during the returns of a reset.
+     - The returns stop, each job left is logged as NOT_RETURNED and reset done
+       still follows. This is the only way a job is not returned.
+   * - Two queues in needs-reset hold contexts while a third queue waits.
+     - Entering needs-reset aborts every accepted job of the queue, and the
+       four-job limit keeps contexts free for other queues.
+
