@@ -131,7 +131,7 @@ module abx_cmpl_queue
   // Mark live record slots
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      slot_live[i] = CNT_W'(PTR_W'(i - int'(rd_ptr_r))) < count_r;
+      slot_live[i] = {1'b0, PTR_W'(unsigned'(i)) - rd_ptr_r} < count_r;
       final_match[i] = i_final_valid && slot_live[i] && !rec_final_r[i] &&
           rec_ctx_r[i] == i_final.ctx;
     end
@@ -144,7 +144,7 @@ module abx_cmpl_queue
     run_len = '0;
     stop = 1'b0;
     for (int j = 0; j < DEPTH; j++) begin
-      if (!stop && CNT_W'(j) < count_r && rec_final_r[PTR_W'(int'(rd_ptr_r) + j)]) begin
+      if (!stop && CNT_W'(j) < count_r && rec_final_r[rd_ptr_r + PTR_W'(unsigned'(j))]) begin
         run_len = CNT_W'(j + 1);
       end else begin
         stop = 1'b1;
@@ -186,7 +186,7 @@ module abx_cmpl_queue
         comp_req.nbytes = part_r ? 7'({batch_r - part0_n_r, 3'd0}) : 7'({part0_n_r, 3'd0});
         for (int j = 0; j < DEPTH; j++) begin
           logic [PTR_W-1:0] rec;
-          rec = PTR_W'(int'(rd_ptr_r) + j + (part_r ? int'(part0_n_r) : 0));
+          rec = rd_ptr_r + PTR_W'(unsigned'(j)) + (part_r ? PTR_W'(part0_n_r) : '0);
           comp_req.data[64*j+:64] = {rec_res_r[rec].used_len, 16'd0, rec_head_r[rec]};
         end
       end
