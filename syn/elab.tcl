@@ -15,20 +15,23 @@ read_slang {*}$defs --top abx_top {*}$files
 yosys hierarchy -check -top abx_top
 yosys proc
 
-# Find undriven nets: the frontend drives them from an x constant
+# Find undriven nets: the frontend drives each from a buffer of an all-x constant
 yosys write_rtlil $out/elab_proc.il
 set il [open $out/elab_proc.il]
 set undriven 0
 set module ""
+set in_buf 0
 foreach line [split [read $il] "\n"] {
   if {[regexp {^module (\S+)} $line -> name]} { set module $name }
-  if {[regexp {connect \\\S+ (\d+'[01]*x[01x]*)} $line -> value]} {
+  if {[regexp {^\s*cell \$buf } $line]} { set in_buf 1 }
+  if {[regexp {^\s*end$} $line]} { set in_buf 0 }
+  if {$in_buf && [regexp {connect \\A \d+'x+$} $line]} {
     puts "undriven: $module: $line"
     incr undriven
   }
 }
 close $il
-if {$undriven > 0} { error "elab: $undriven undriven net connections" }
+if {$undriven > 0} { error "elab: $undriven undriven nets" }
 
 yosys flatten
 yosys {select -assert-none t:$dlatch t:$adlatch t:$dlatchsr}

@@ -1,0 +1,362 @@
+// Write engine staging reader
+
+module abx_wdma_read
+  import abx_cfg_pkg::*;
+  import abx_pkg::*;
+  import abx_wdma_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_row_valid,
+    output logic                        o_row_ready,
+    input  wr_row_t                     i_row,
+    input  logic       [   NUM_CTX-1:0] i_ctx_abort,
+    output logic                        o_sp_valid,
+    input  logic                        i_sp_ready,
+    output sp_req_t                     o_sp_req,
+    input  logic                        i_sp_rsp_valid,
+    input  sp_rsp_t                     i_sp_rsp,
+    output logic                        o_created_valid,
+    output ctx_t                        o_created_ctx,
+    output qid_t                        o_created_qid,
+    output logic                        o_dburst_valid,
+    output wr_dburst_t                  o_dburst,
+    output logic                        o_dburst_complete,
+    input  logic                        i_dburst_pop,
+    output logic                        o_wbuf_we,
+    output logic       [    WBUF_W-1:0] o_wbuf_addr,
+    output wr_beat_t                    o_wbuf_beat,
+    input  logic       [WBUF_CNT_W-1:0] i_wbuf_freed,
+    output logic                        o_rb_end_valid,
+    output ctx_t                        o_rb_end_ctx,
+    output logic                        o_rb_end_job_last,
+    output logic                        o_slot_free_valid,
+    output logic                        o_slot_free,
+    output logic                        o_poison_valid,
+    output ctx_t                        o_poison_ctx
+);
+
+  localparam int unsigned DB_COUNT_W = $clog2(DBURST_DEPTH + 1);
+  localparam int unsigned FILL_W = WBUF_CNT_W;
+  localparam int unsigned SPLIT_W = (PAGE_LINE_W + 1 > ROW_BEATS_W) ? PAGE_LINE_W + 1 : ROW_BEATS_W;
+
+  typedef logic [STRB_W-1:0] byte_mask_t;
+
+  // Rotate left by whole bytes, so byte 0 lands on byte off
+  function automatic line_t rotate_up(line_t data, logic [OFF_W-1:0] off);
+    line_t result;
+    result = data;
+    for (int k = 0; k < OFF_W; k++) begin
+      if (off[k]) begin
+        result = (result << (8 << k)) | (result >> (LINE_W - (8 << k)));
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic byte_mask_t bytes_below(logic [OFF_W:0] count);
+    byte_mask_t mask;
+    for (int i = 0; i < STRB_W; i++) begin
+      mask[i] = (OFF_W + 1)'(i) < count;
+    end
+    return mask;
+  endfunction
+
+  function automatic line_t bit_mask(byte_mask_t mask);
+    line_t bits;
+    for (int i = 0; i < STRB_W; i++) begin
+      bits[8*i+:8] = {8{mask[i]}};
+    end
+    return bits;
+  endfunction
+
+  // Row shape
+  logic       [      OFF_W-1:0] row_off;
+  logic       [  ROW_BYTES_W:0] row_end;
+  logic       [ROW_BEATS_W-1:0] row_lines;
+  logic       [ROW_BEATS_W-1:0] row_beats;
+  logic       [    SPLIT_W-1:0] page_left;
+  logic                         row_split;
+  logic       [ROW_BEATS_W-1:0] first_beats;
+  logic       [        OFF_W:0] row_end_pos;
+  logic                         row_dead;
+
+  // Reservation stage
+  logic                         second_r;
+  wr_dburst_t                   second_burst_r;
+  logic                         reserve;
+  logic                         skip;
+  logic                         pass;
+  logic       [ WBUF_CNT_W-1:0] wbuf_free_r;
+  logic                         db_push;
+  wr_dburst_t                   db_in;
+  logic                         db_ready;
+  logic       [ DB_COUNT_W-1:0] db_count;
+  logic                         room;
+
+  // Issue stage
+  logic                         issue_valid_r;
+  wr_issue_t                    issue_r;
+  logic       [ROW_BEATS_W-1:0] line_r;
+  logic                         flush_r;
+  logic                         issue_done;
+  logic                         sp_accept;
+  logic                         token_valid;
+  wr_token_t                    token;
+
+  // Line pipe and realignment
+  logic                         pipe_valid;
+  wr_token_t                    pipe_token;
+  logic                         t1_valid_r;
+  wr_token_t                    t1_token_r;
+  line_t                        t1_rot_r;
+  logic                         t1_poison_r;
+  line_t                        residue_r;
+  logic                         residue_poison_r;
+  logic       [     WBUF_W-1:0] wr_ptr_r;
+  logic       [     FILL_W-1:0] filled_r;
+
+  // Work out the beats of the row and its 4 KiB split
+  assign row_off = i_row.addr[OFF_W-1:0];
+  assign row_end = (ROW_BYTES_W + 1)'(row_off) + (ROW_BYTES_W + 1)'(i_row.row_bytes) - 1'b1;
+  assign row_lines = ROW_BEATS_W'((i_row.row_bytes - 1'b1) >> LINE_SHIFT) + 1'b1;
+  assign row_beats = ROW_BEATS_W'(row_end >> LINE_SHIFT) + 1'b1;
+  assign page_left = SPLIT_W'(PAGE_LINES) - SPLIT_W'(i_row.addr[PAGE_SHIFT-1:LINE_SHIFT]);
+  assign row_split = SPLIT_W'(row_beats) > page_left;
+  assign first_beats = row_split ? ROW_BEATS_W'(page_left) : row_beats;
+  assign row_end_pos = (OFF_W + 1)'(row_end[OFF_W-1:0]) + 1'b1;
+  assign row_dead = i_ctx_abort[i_row.ctx];
+
+  // Reserve W buffer room and burst records, then hand the row on
+  assign room = wbuf_free_r >= WBUF_CNT_W'(row_beats) && db_count <= DB_COUNT_W'(DBURST_DEPTH - 2)
+                && db_ready;
+  assign pass = !issue_valid_r || issue_done;
+  assign skip = i_row_valid && !second_r && !i_row.end_only && row_dead && !i_row.rb_last;
+  assign reserve = i_row_valid && !second_r && !i_row.end_only && !row_dead && room && pass;
+  assign o_row_ready = skip
+                       || (i_row_valid && !second_r && (i_row.end_only || row_dead) && pass)
+                       || reserve;
+
+  always_comb begin
+    db_in.ctx = i_row.ctx;
+    db_in.qid = i_row.qid;
+    db_in.line_addr = i_row.addr[AXI_ADDR_W-1:LINE_SHIFT];
+    db_in.beats = first_beats;
+    if (second_r) begin
+      db_in = second_burst_r;
+    end
+  end
+
+  assign db_push = reserve || second_r;
+  assign o_created_valid = db_push;
+  assign o_created_ctx = db_in.ctx;
+  assign o_created_qid = db_in.qid;
+
+  abx_fifo_ram #(
+      .WIDTH($bits(wr_dburst_t)),
+      .DEPTH(DBURST_DEPTH)
+  ) u_dburst_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(db_push),
+      .o_ready(db_ready),
+      .i_data (db_in),
+      .o_valid(o_dburst_valid),
+      .i_ready(i_dburst_pop),
+      .o_data (o_dburst),
+      .o_count(db_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_r <= 1'b0;
+      wbuf_free_r <= WBUF_CNT_W'(WBUF_BEATS);
+    end else begin
+      second_r <= reserve && row_split;
+      wbuf_free_r <= wbuf_free_r - (reserve ? WBUF_CNT_W'(row_beats) : '0) + i_wbuf_freed;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reserve) begin
+      second_burst_r.ctx <= i_row.ctx;
+      second_burst_r.qid <= i_row.qid;
+      second_burst_r.line_addr <= i_row.addr[AXI_ADDR_W-1:LINE_SHIFT] + ADDR_LINE_W'(first_beats);
+      second_burst_r.beats <= row_beats - first_beats;
+    end
+  end
+
+  // Read the row's staging lines, then a beat without a line if the row
+  // ends in one more beat than it has lines
+  assign issue_done = issue_valid_r
+                      && (issue_r.end_only ? 1'b1
+                          : flush_r ? 1'b1
+                          : (sp_accept && line_r == issue_r.lines - 1'b1 && !issue_r.extra));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+      flush_r <= 1'b0;
+    end else begin
+      if (i_row_valid && o_row_ready && !skip) begin
+        issue_valid_r <= 1'b1;
+      end else if (issue_done) begin
+        issue_valid_r <= 1'b0;
+      end
+      if (i_row_valid && o_row_ready) begin
+        flush_r <= 1'b0;
+      end else if (sp_accept && line_r == issue_r.lines - 1'b1 && issue_r.extra) begin
+        flush_r <= 1'b1;
+      end else if (flush_r) begin
+        flush_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_row_valid && o_row_ready && !skip) begin
+      issue_r.end_only <= i_row.end_only || row_dead;
+      issue_r.ctx <= i_row.ctx;
+      issue_r.slot <= i_row.slot;
+      issue_r.row <= i_row.row;
+      issue_r.lines <= row_lines;
+      issue_r.extra <= row_beats != row_lines;
+      issue_r.off <= row_off;
+      issue_r.end_pos <= row_end_pos;
+      issue_r.rb_last <= i_row.rb_last;
+      issue_r.job_last <= i_row.job_last && !(i_row.end_only || row_dead);
+      line_r <= '0;
+    end else if (sp_accept) begin
+      line_r <= line_r + 1'b1;
+    end
+  end
+
+  assign o_sp_valid = issue_valid_r && !issue_r.end_only && !flush_r;
+  assign sp_accept  = o_sp_valid && i_sp_ready;
+
+  always_comb begin
+    o_sp_req = '0;
+    o_sp_req.we = 1'b0;
+    o_sp_req.addr = line_addr_t'(STAGE_BASE + int'(issue_r.slot) * STAGE_SLOT_LINES
+                                 + int'(issue_r.row) * STAGE_ROW_LINES + int'(line_r));
+  end
+
+  // Token for every accepted read, flush beat and block end
+  assign token_valid = sp_accept || (issue_valid_r && (issue_r.end_only || flush_r));
+
+  always_comb begin
+    logic last_line;
+    last_line = line_r == issue_r.lines - 1'b1;
+    token.read = sp_accept;
+    token.beat = !issue_r.end_only;
+    token.first = sp_accept && line_r == '0;
+    token.last = flush_r || (sp_accept && last_line && !issue_r.extra);
+    token.off = issue_r.off;
+    token.end_pos = issue_r.end_pos;
+    token.ctx = issue_r.ctx;
+    token.rb_end = issue_r.rb_last && (issue_r.end_only || token.last);
+    token.slot = issue_r.slot;
+    token.job_last = issue_r.job_last;
+  end
+
+  abx_pipe #(
+      .WIDTH ($bits(wr_token_t)),
+      .STAGES(SPAD_RD_LAT)
+  ) u_token_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(token_valid),
+      .i_data (token),
+      .o_valid(pipe_valid),
+      .o_data (pipe_token)
+  );
+
+  // Rotate the returned line to the row's byte offset in D
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_valid_r <= 1'b0;
+    end else begin
+      t1_valid_r <= pipe_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_valid) begin
+      t1_token_r <= pipe_token;
+      t1_rot_r <= rotate_up(i_sp_rsp.rdata, pipe_token.off);
+      t1_poison_r <= pipe_token.read && i_sp_rsp.poison;
+    end
+  end
+
+  // Build the beat from the previous line's tail and this line's head
+  always_comb begin
+    byte_mask_t low;
+    byte_mask_t strb;
+    low  = bytes_below((OFF_W + 1)'(t1_token_r.off));
+    strb = '0;
+    if (!t1_token_r.first && !residue_poison_r) begin
+      strb = strb | low;
+    end
+    if (t1_token_r.read && !t1_poison_r) begin
+      strb = strb | ~low;
+    end
+    if (t1_token_r.last) begin
+      strb = strb & bytes_below(t1_token_r.end_pos);
+    end
+    o_wbuf_beat.strb = strb;
+    o_wbuf_beat.data = (residue_r & bit_mask(low)) | (t1_rot_r & ~bit_mask(low));
+  end
+
+  assign o_wbuf_we   = t1_valid_r && t1_token_r.beat;
+  assign o_wbuf_addr = wr_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      filled_r <= '0;
+    end else begin
+      if (o_wbuf_we) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      filled_r <= filled_r + FILL_W'(o_wbuf_we) - (i_dburst_pop ? FILL_W'(o_dburst.beats) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t1_valid_r && t1_token_r.read) begin
+      residue_r <= t1_rot_r;
+      residue_poison_r <= t1_poison_r;
+    end
+  end
+
+  assign o_dburst_complete = filled_r >= FILL_W'(o_dburst.beats);
+
+  // Report block ends, freed slots and poisoned lines
+  assign o_rb_end_valid = t1_valid_r && t1_token_r.rb_end;
+  assign o_rb_end_ctx = t1_token_r.ctx;
+  assign o_rb_end_job_last = t1_token_r.job_last;
+  assign o_slot_free_valid = o_rb_end_valid;
+  assign o_slot_free = t1_token_r.slot;
+  assign o_poison_valid = t1_valid_r && t1_poison_r;
+  assign o_poison_ctx = t1_token_r.ctx;
+
+  logic unused;
+  assign unused = ^{i_sp_rsp.corrected, i_row.addr[PAGE_SHIFT-1:0]};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sp_rsp_valid == (pipe_valid && pipe_token.read));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> db_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_free_r <= WBUF_CNT_W'(WBUF_BEATS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dburst_pop |-> o_dburst_valid && o_dburst_complete);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sp_valid && !i_sp_ready |=> o_sp_valid && $stable(
+      o_sp_req
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row_valid && !i_row.end_only |-> i_row.row_bytes != '0
+                                       && i_row.row_bytes <= ROW_BYTES_W'(ROW_BYTES_MAX));
+`endif
+
+endmodule
