@@ -20,7 +20,13 @@ for suite in "${suites[@]}"; do
   cmd=${suite#* }
   log="$out/$name.log"
   echo "suite $name: running"
-  bash -c "$cmd $out/$name" > "$log" 2>&1
+  # The suite's build folder replaces {out}, or is appended
+  if [[ $cmd == *"{out}"* ]]; then
+    cmd=${cmd//\{out\}/$out/$name}
+  else
+    cmd="$cmd $out/$name"
+  fi
+  bash -c "$cmd" > "$log" 2>&1
   rc=$?
   last=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   if [ -z "$last" ]; then

@@ -33,6 +33,7 @@ only=()
 parallel=1
 limit=900
 skip_build=0
+jobs=${ABX_JOBS:-$(nproc)}
 
 while getopts "f:o:l:k:r:t:p:T:nh" opt; do
   case $opt in
@@ -157,7 +158,7 @@ if [ $skip_build -eq 0 ]; then
   start=$(date +%s)
   # The testbench is behavioural code outside the RTL lint rules, so its lint and
   # style warnings are off here; the lint target covers the RTL.
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 \
+  if ! verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
       -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
       -CFLAGS "-I$root/dv/model" \
