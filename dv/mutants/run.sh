@@ -1,0 +1,280 @@
+#!/usr/bin/env bash
+# Run the mutant table against its tests
+
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+table=dv/mutants/mutants.tsv
+known_units="csr ras ring cmpl seq rdma wdma spad feed array acc post"
+parallel=1
+limit=900
+outdir=build/mutants
+ids=()
+
+usage() {
+  cat <<'USAGE'
+usage: dv/mutants/run.sh [-j N] [-T SEC] [-i ID]... [-o DIR] [UNIT...]
+
+  -j N    mutants run at a time (default 1)
+  -T SEC  wall-clock limit of one test command (default 900)
+  -i ID   run only this row (repeatable)
+  -o DIR  build folder (default build/mutants)
+  UNIT    run only the rows of these units (default every unit)
+
+Every row is applied to its own copy of the tree under the build folder, never
+to the tree itself. Each test command first runs unmutated, and a row whose test
+fails there gets no verdict. A mutant is killed when its test fails, a cycle
+watchdog included. A build failure or a wall-clock time-out is no kill. A
+passed mutant is a killed one, or a survivor that the table waives.
+USAGE
+}
+
+while getopts "j:T:i:o:h" opt; do
+  case $opt in
+    j) parallel=$OPTARG ;;
+    T) limit=$OPTARG ;;
+    i) ids+=("$OPTARG") ;;
+    o) outdir=$OPTARG ;;
+    h) usage; exit 0 ;;
+    *) usage; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+units=("$@")
+
+if [ ! -f "$table" ]; then
+  echo "mutant table $table not found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+for unit in "${units[@]}"; do
+  if ! grep -qw -- "$unit" <<< "$known_units"; then
+    echo "unknown unit $unit"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+mkdir -p "$outdir"
+outdir=$(cd "$outdir" && pwd)
+
+# Read the selected rows
+rows=()
+waivers=0
+while IFS= read -r row; do
+  IFS=$'\t' read -r id unit _ _ _ _ _ _ _ waiver <<< "$row"
+  [ -n "$waiver" ] && waivers=$((waivers + 1))
+  if [ ${#units[@]} -gt 0 ] && ! printf '%s\n' "${units[@]}" | grep -qx -- "$unit"; then
+    continue
+  fi
+  if [ ${#ids[@]} -gt 0 ] && ! printf '%s\n' "${ids[@]}" | grep -qx -- "$id"; then
+    continue
+  fi
+  rows+=("$row")
+done < <(grep -E '^m[0-9]+'$'\t' "$table")
+if [ "$waivers" -gt 2 ]; then
+  echo "the table waives $waivers survivors, at most two are allowed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+total=${#rows[@]}
+if [ "$total" -eq 0 ]; then
+  echo "no mutants selected from $table"
+  echo "0 passed, 0 failed"
+  exit 0
+fi
+
+# Copy the tree without build products or history
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# Run a test command in a copy, leaving its log and exit status
+run_test() {
+  local dir=$1 command=$2
+  (cd "$dir" && timeout --kill-after=30 "$limit" bash -c "$command") > "$dir.log" 2>&1
+  echo $? > "$dir.status"
+}
+
+# Sort a finished run into a verdict: PASS, FAIL, NO-BUILD, TIMEOUT or NO-VERDICT
+verdict_of() {
+  local dir=$1 status summary
+  status=$(cat "$dir.status")
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo "TIMEOUT"
+  elif grep -qE 'does not build|build failed|FAIL build |^build of .* failed' "$dir.log"; then
+    echo "NO-BUILD"
+  elif grep -qE 'timed out after|exit status 124' "$dir.log"; then
+    echo "TIMEOUT"
+  elif [ "$status" -ne 0 ]; then
+    echo "FAIL"
+  else
+    summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$dir.log" | tail -n 1)
+    if [ -n "$summary" ] && [ "${summary%% *}" -gt 0 ] && [ "${summary#*, }" = "0 failed" ]; then
+      echo "PASS"
+    else
+      echo "NO-VERDICT"
+    fi
+  fi
+}
+
+# Apply one row to its copy: the exact old text on the row's line, or on the
+# one line that holds it if the line has moved
+apply_row() {
+  local dir=$1 file=$2 line=$3 old=$4 new=$5
+  OLD=$old NEW=$new LINE=$line perl -e '
+    my ($path) = @ARGV;
+    open(my $in, "<", $path) or do { print "file gone\n"; exit 1 };
+    my @lines = <$in>;
+    close($in);
+    my $strip = sub { my $t = shift; $t =~ s/^\s+//; $t =~ s/\s+$//; return $t };
+    my $at = $ENV{LINE} - 1;
+    if ($at > $#lines || $strip->($lines[$at]) ne $ENV{OLD}) {
+      my @hits = grep { $strip->($lines[$_]) eq $ENV{OLD} } 0 .. $#lines;
+      if (@hits != 1) {
+        print @hits ? "old text on " . scalar(@hits) . " lines\n" : "line gone\n";
+        exit 1;
+      }
+      $at = $hits[0];
+      print "moved to line ", $at + 1, "\n";
+    }
+    my ($indent) = $lines[$at] =~ /^(\s*)/;
+    $lines[$at] = "$indent$ENV{NEW}\n";
+    open(my $out, ">", $path) or die "cannot write $path\n";
+    print $out @lines;
+    close($out);
+  ' "$dir/$file"
+}
+
+# Baseline: every test command of the selection runs unmutated
+commands=()
+while IFS= read -r command; do commands+=("$command"); done < <(
+  printf '%s\n' "${rows[@]}" | cut -f9 | awk '!seen[$0]++')
+declare -A baseline=()
+echo "running ${#commands[@]} test commands unmutated"
+running=0
+for index in "${!commands[@]}"; do
+  dir=$outdir/base_$index
+  copy_tree "$dir"
+  run_test "$dir" "${commands[$index]}" &
+  running=$((running + 1))
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+for index in "${!commands[@]}"; do
+  dir=$outdir/base_$index
+  baseline[${commands[$index]}]=$(verdict_of "$dir")
+  printf 'baseline %-10s %s (log %s.log)\n' "${baseline[${commands[$index]}]}" \
+    "${commands[$index]}" "$dir"
+done
+
+# Mutants: copy, apply, run
+run_row() {
+  local index=$1 id unit file line class fault old new command waiver dir note start
+  IFS=$'\t' read -r id unit file line class fault old new command waiver <<< "${rows[$index]}"
+  dir=$outdir/$id
+  copy_tree "$dir"
+  if ! note=$(apply_row "$dir" "$file" "$line" "$old" "$new"); then
+    echo "LINE-GONE" > "$dir.verdict"
+    echo "$note" > "$dir.note"
+    return
+  fi
+  echo "$note" > "$dir.note"
+  if [ "${baseline[$command]}" != "PASS" ]; then
+    echo "NO-BASELINE" > "$dir.verdict"
+    return
+  fi
+  start=$(date +%s)
+  run_test "$dir" "$command"
+  echo $(($(date +%s) - start)) > "$dir.seconds"
+  verdict_of "$dir" > "$dir.verdict"
+}
+
+passed=0
+failed=0
+declare -A reported=()
+
+# Print and count one finished row
+report() {
+  local index=$1 id unit file line class fault old new command waiver dir verdict result
+  local seconds evidence note
+  IFS=$'\t' read -r id unit file line class fault old new command waiver <<< "${rows[$index]}"
+  dir=$outdir/$id
+  verdict=$(cat "$dir.verdict" 2> /dev/null || echo "NO-VERDICT")
+  seconds=$(cat "$dir.seconds" 2> /dev/null || echo 0)
+  note=$(cat "$dir.note" 2> /dev/null)
+  evidence=""
+  case $verdict in
+    FAIL)
+      result="KILLED"
+      evidence=$(grep -m 1 -E 'FAIL|ERROR|Error|Assertion|watchdog' "$dir.log" | cut -c1-100)
+      passed=$((passed + 1)) ;;
+    PASS)
+      if [ -n "$waiver" ]; then
+        result="SURVIVED"
+        evidence="waived: $waiver"
+        passed=$((passed + 1))
+      else
+        result="SURVIVED"
+        failed=$((failed + 1))
+      fi ;;
+    NO-BUILD)
+      result="NO-BUILD"
+      evidence="see $dir.log"
+      failed=$((failed + 1)) ;;
+    TIMEOUT)
+      result="TIMEOUT"
+      evidence="wall-clock limit, no kill"
+      failed=$((failed + 1)) ;;
+    LINE-GONE)
+      result="LINE-GONE"
+      evidence=$note
+      note=""
+      failed=$((failed + 1)) ;;
+    NO-BASELINE)
+      result="NO-BASELINE"
+      evidence="the test fails unmutated: $command"
+      failed=$((failed + 1)) ;;
+    *)
+      result="NO-VERDICT"
+      evidence="no summary line, see $dir.log"
+      failed=$((failed + 1)) ;;
+  esac
+  [ -n "$note" ] && evidence="$note${evidence:+, $evidence}"
+  printf '[%2d/%d] %s %-5s %-7s %-10s %-11s %4s s %s:%s %s\n' $((index + 1)) "$total" "$id" \
+    "$unit" "$class" "$fault" "$result" "$seconds" "$file" "$line" "$evidence"
+  reported[$index]=1
+}
+
+echo "running $total mutants, $parallel at a time, $limit s each"
+running=0
+for index in "${!rows[@]}"; do
+  id=$(cut -f1 <<< "${rows[$index]}")
+  rm -f "$outdir/$id".{verdict,seconds,note,log,status}
+  run_row "$index" &
+  running=$((running + 1))
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  # Report rows whose verdict is in, in table order
+  for done_index in "${!rows[@]}"; do
+    [ "$done_index" -le "$index" ] || break
+    [ -n "${reported[$done_index]+x}" ] && continue
+    done_id=$(cut -f1 <<< "${rows[$done_index]}")
+    [ -f "$outdir/$done_id.verdict" ] || break
+    report "$done_index"
+  done
+done
+wait
+for index in "${!rows[@]}"; do
+  [ -n "${reported[$index]+x}" ] || report "$index"
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
