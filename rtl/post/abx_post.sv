@@ -3,36 +3,649 @@
 module abx_post
   import abx_cfg_pkg::*;
   import abx_pkg::*;
+  import abx_acc_fp_pkg::*;
 (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  logic                          i_in_valid,
-  output logic                          o_in_ready,
-  input  acc_out_t                      i_in,
-  input  job_t [NUM_CTX-1:0]            i_job,
-  output logic                          o_sp_valid,
-  input  logic                          i_sp_ready,
-  output sp_req_t                       o_sp_req,
-  input  logic                          i_sp_rsp_valid,
-  input  sp_rsp_t                       i_sp_rsp,
-  output logic                          o_rb_valid,
-  input  logic                          i_rb_ready,
-  output rb_t                           o_rb,
-  input  logic                          i_slot_free_valid,
-  input  logic                          i_slot_free,
-  input  logic [NUM_CTX-1:0]            i_ctx_abort,
-  output logic [NUM_CTX-1:0]            o_ctx_idle,
-  output logic                          o_err_valid,
-  output job_err_t                      o_err
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_in_valid,
+    output logic                   o_in_ready,
+    input  acc_out_t               i_in,
+    input  job_t     [NUM_CTX-1:0] i_job,
+    output logic                   o_sp_valid,
+    input  logic                   i_sp_ready,
+    output sp_req_t                o_sp_req,
+    input  logic                   i_sp_rsp_valid,
+    input  sp_rsp_t                i_sp_rsp,
+    output logic                   o_rb_valid,
+    input  logic                   i_rb_ready,
+    output rb_t                    o_rb,
+    input  logic                   i_slot_free_valid,
+    input  logic                   i_slot_free,
+    input  logic     [NUM_CTX-1:0] i_ctx_abort,
+    output logic     [NUM_CTX-1:0] o_ctx_idle,
+    output logic                   o_err_valid,
+    output job_err_t               o_err
 );
 
-  assign o_in_ready = '0;
-  assign o_sp_valid = '0;
-  assign o_sp_req = '0;
-  assign o_rb_valid = '0;
-  assign o_rb = '0;
-  assign o_ctx_idle = '1;
-  assign o_err_valid = '0;
-  assign o_err = '0;
+  // Lane pipeline depth and output queue
+  localparam int unsigned LANE_LAT = 13;
+  localparam int unsigned OUT_DEPTH = LANE_LAT + 3;
+  localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned BEAT_CNT_W = $clog2(IN_DEPTH + OUT_DEPTH + 2);
+  localparam int unsigned WQ_DEPTH = 2;
+  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+
+  // Vector lines: LINE_VALS FP32 values a line, one way per line of a tile row
+  localparam int unsigned LINE_VALS = LINE_BYTES / 4;
+  localparam int unsigned VEC_WAYS = (ARRAY_COLS > LINE_VALS) ? ARRAY_COLS / LINE_VALS : 1;
+  localparam int unsigned WAY_W = (VEC_WAYS > 1) ? $clog2(VEC_WAYS) : 1;
+  localparam int unsigned VLINE_W = (VEC_LINES > 1) ? $clog2(VEC_LINES) : 1;
+  localparam int unsigned SCOL_W = $clog2(SUPER_N);
+  localparam int unsigned LOFF_W = $clog2(LINE_VALS);
+  localparam int unsigned LBYTE_W = $clog2(LINE_BYTES);
+  localparam int unsigned KIND_BIAS = 0;
+  localparam int unsigned KIND_SCALE = 1;
+  localparam fp32_t FP32_ONE = 32'h3f80_0000;
+  localparam fp32_t FP32_MINUS_ZERO = 32'h8000_0000;
+
+  // Beat fields that travel beside the lanes
+  typedef struct packed {
+    ctx_t            ctx;
+    logic [15:0]     m;
+    logic [15:0]     n0;
+    logic [POST_W:0] count;
+    logic            row_last;
+    logic            rb_last;
+    logic            job_last;
+    fmt_out_e        out_fmt;
+  } side_t;
+
+  typedef struct packed {
+    side_t                       side;
+    logic [POST_LANES-1:0][31:0] data;
+  } done_beat_t;
+
+  typedef struct packed {
+    ctx_t                   ctx;
+    line_addr_t             addr;
+    logic [CW_PER_LINE-1:0] cw_en;
+    line_t                  data;
+  } write_t;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE   = 2'd0,
+    SLOT_FILL   = 2'd1,
+    SLOT_HANDED = 2'd2
+  } slot_state_e;
+
+  // Input queue
+  logic                                                                  in_ready;
+  logic        [$clog2(IN_DEPTH+1)-1:0]                                  in_count;
+  logic                                                                  head_valid;
+  acc_out_t                                                              head;
+  logic                                                                  head_pop;
+  logic        [                  31:0]                                  head_clamp_lo;
+  logic        [                  31:0]                                  head_clamp_hi;
+  fmt_word_t                                                             head_fmt;
+  logic                                                                  head_aborted;
+  logic        [            SCOL_W-1:0]                                  head_col;
+  logic        [           VLINE_W-1:0]                                  head_vline;
+  logic        [             WAY_W-1:0]                                  head_way;
+  logic        [            LOFF_W-1:0]                                  head_offset;
+  logic        [                   1:0]                                  need;
+  logic        [                   1:0]                                  hit;
+  logic                                                                  dispatch;
+  logic        [          CREDIT_W-1:0]                                  credit_r;
+  logic                                                                  credit_free;
+
+  // Vector cache, one set of ways per kind
+  logic        [                   1:0][  VEC_WAYS-1:0]                  vec_valid_r;
+  logic        [                   1:0][  VEC_WAYS-1:0][CTX_W+VLINE_W:0] vec_tag_r;
+  line_t       [                   1:0][  VEC_WAYS-1:0]                  vec_line_r;
+  logic                                                                  fill_busy_r;
+  ctx_t                                                                  fill_ctx_r;
+  logic                                                                  fill_kind_r;
+  logic        [       CTX_W+VLINE_W:0]                                  fill_tag_r;
+  logic                                                                  fill_req_r;
+  line_addr_t                                                            fill_addr_r;
+  logic                                                                  fill_take;
+  logic                                                                  fill_rsp;
+  logic                                                                  rsp_kind;
+  logic        [             WAY_W-1:0]                                  rsp_way;
+  logic        [       CTX_W+VLINE_W:0]                                  rsp_tag;
+  logic                                                                  invalidate;
+
+  // Lanes and output queue
+  logic        [        POST_LANES-1:0]                                  lane_valid;
+  logic        [        POST_LANES-1:0][          31:0]                  lane_value;
+  logic                                                                  side_valid;
+  side_t                                                                 side_in;
+  side_t                                                                 side_out;
+  logic                                                                  out_push;
+  logic                                                                  out_ready;
+  logic        [          CREDIT_W-1:0]                                  out_count;
+  logic                                                                  out_valid;
+  done_beat_t                                                            out_beat;
+  logic                                                                  out_pop;
+
+  // Packer
+  logic                                                                  cur_slot_r;
+  slot_state_e [                   1:0]                                  slot_state_r;
+  ctx_t        [                   1:0]                                  slot_ctx_r;
+  logic                                                                  acc_valid_r;
+  logic                                                                  acc_done_r;
+  ctx_t                                                                  acc_ctx_r;
+  line_addr_t                                                            acc_addr_r;
+  line_t                                                                 acc_data_r;
+  logic        [        LINE_BYTES-1:0]                                  acc_be_r;
+  logic                                                                  rb_pend_r;
+  rb_t                                                                   rb_r;
+  logic                                                                  rb_presented_r;
+
+  // Write queue
+  logic                                                                  wq_push;
+  logic                                                                  wq_ready;
+  write_t                                                                wq_in;
+  logic                                                                  wq_valid;
+  write_t                                                                wq_head;
+  logic                                                                  wq_pop;
+  logic        [          WQ_CNT_W-1:0]                                  wq_count;
+  logic                                                                  sp_presented_r;
+  logic                                                                  sp_was_fill_r;
+  logic                                                                  sp_use_fill;
+
+  // Context bookkeeping
+  logic        [           NUM_CTX-1:0][BEAT_CNT_W-1:0]                  beats_r;
+  logic        [           NUM_CTX-1:0][  WQ_CNT_W-1:0]                  wq_ctx_r;
+
+  // Queue incoming beats
+  abx_fifo #(
+      .WIDTH($bits(acc_out_t)),
+      .DEPTH(IN_DEPTH)
+  ) u_in (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_in_valid),
+      .o_ready(in_ready),
+      .i_data (i_in),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head),
+      .o_count(in_count)
+  );
+
+  assign o_in_ready = in_ready;
+
+  // Look up the head beat's scale and bias lines
+  assign head_clamp_lo = i_job[head.ctx].cmd.clamp_lo;
+  assign head_clamp_hi = i_job[head.ctx].cmd.clamp_hi;
+  assign head_fmt = i_job[head.ctx].cmd.fmt;
+  assign head_aborted = i_ctx_abort[head.ctx];
+  assign head_col = head.n0[SCOL_W-1:0];
+  assign head_vline = VLINE_W'(head_col >> LOFF_W);
+  assign head_way = way_of(head_vline);
+  assign head_offset = head_col[LOFF_W-1:0];
+  assign need[KIND_BIAS] = head_fmt.out_fmt != OUT_INT32 && head_fmt.bias_en;
+  assign need[KIND_SCALE] = head_fmt.out_fmt != OUT_INT32 && head_fmt.scale_en;
+
+  // Vector lines of one tile row map to distinct ways
+  function automatic logic [WAY_W-1:0] way_of(logic [VLINE_W-1:0] line);
+    return WAY_W'(line & VLINE_W'(VEC_WAYS - 1));
+  endfunction
+
+  function automatic logic [CTX_W+VLINE_W:0] vec_tag(ctx_t ctx, logic half,
+                                                     logic [VLINE_W-1:0] line);
+    return {ctx, half, line};
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      hit[k] = vec_valid_r[k][head_way] &&
+          vec_tag_r[k][head_way] == vec_tag(head.ctx, head.vec_half, head_vline);
+    end
+  end
+
+  assign credit_free = credit_r < CREDIT_W'(OUT_DEPTH);
+  assign dispatch = head_valid && !head_aborted && ((need & ~hit) == '0) && credit_free;
+  assign head_pop = head_valid && (head_aborted || dispatch);
+
+  // Fetch a missing line, bias first
+  logic       miss_kind;
+  line_addr_t miss_addr;
+
+  assign miss_kind = (need[KIND_BIAS] && !hit[KIND_BIAS]) ? 1'(KIND_BIAS) : 1'(KIND_SCALE);
+  assign miss_addr = line_addr_t'(VEC_BASE + int'(head.vec_half) * 2 * VEC_LINES +
+                                  int'(miss_kind) * VEC_LINES + int'(head_vline));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_busy_r <= 1'b0;
+      fill_req_r  <= 1'b0;
+      fill_ctx_r  <= '0;
+      fill_kind_r <= 1'b0;
+      fill_tag_r  <= '0;
+      fill_addr_r <= '0;
+    end else begin
+      if (!fill_busy_r && head_valid && !head_aborted && (need & ~hit) != '0) begin
+        fill_busy_r <= 1'b1;
+        fill_req_r  <= 1'b1;
+        fill_ctx_r  <= head.ctx;
+        fill_kind_r <= miss_kind;
+        fill_tag_r  <= vec_tag(head.ctx, head.vec_half, head_vline);
+        fill_addr_r <= miss_addr;
+      end
+      if (fill_take) begin
+        fill_req_r <= 1'b0;
+      end
+      if (fill_rsp) begin
+        fill_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  abx_pipe #(
+      .WIDTH (1 + WAY_W + CTX_W + VLINE_W + 1),
+      .STAGES(SPAD_RD_LAT)
+  ) u_rsp_track (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fill_take),
+      .i_data ({fill_kind_r, way_of(fill_tag_r[VLINE_W-1:0]), fill_tag_r}),
+      .o_valid(fill_rsp),
+      .o_data ({rsp_kind, rsp_way, rsp_tag})
+  );
+
+  // Drop every line at the end of a row block, and the lines of an aborted context
+  assign invalidate = dispatch && head.rb_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vec_valid_r <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        for (int w = 0; w < VEC_WAYS; w++) begin
+          if (invalidate || i_ctx_abort[vec_tag_r[k][w][CTX_W+VLINE_W-:CTX_W]]) begin
+            vec_valid_r[k][w] <= 1'b0;
+          end
+        end
+      end
+      if (fill_rsp && !i_ctx_abort[fill_ctx_r]) begin
+        vec_valid_r[rsp_kind][rsp_way] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_rsp) begin
+      vec_tag_r[rsp_kind][rsp_way]  <= rsp_tag;
+      vec_line_r[rsp_kind][rsp_way] <= i_sp_rsp.rdata;
+    end
+  end
+
+  // Feed the lanes; disabled steps get operands that leave the value unchanged
+
+  for (genvar i = 0; i < POST_LANES; i++) begin : g_lane
+    fp32_t scale;
+    fp32_t bias;
+    line_t scale_line;
+    line_t bias_line;
+
+    assign scale_line = vec_line_r[KIND_SCALE][head_way];
+    assign bias_line = vec_line_r[KIND_BIAS][head_way];
+    assign scale = need[KIND_SCALE] ? scale_line[32*(int'(head_offset)+i)+:32] : FP32_ONE;
+    assign bias = need[KIND_BIAS] ? bias_line[32*(int'(head_offset)+i)+:32] : FP32_MINUS_ZERO;
+
+    abx_post_lane u_lane (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (dispatch),
+        .i_value   (head.data[i]),
+        .i_is_fp   (head.is_fp),
+        .i_scale   (scale),
+        .i_bias    (bias),
+        .i_act     (head_fmt.out_fmt == OUT_INT32 ? ACT_NONE : head_fmt.act),
+        .i_clamp_lo(head_clamp_lo),
+        .i_clamp_hi(head_clamp_hi),
+        .i_out_fmt (head_fmt.out_fmt),
+        .o_valid   (lane_valid[i]),
+        .o_value   (lane_value[i])
+    );
+  end
+
+  assign side_in = '{
+          ctx: head.ctx,
+          m: head.m,
+          n0: head.n0,
+          count: head.count,
+          row_last: head.row_last,
+          rb_last: head.rb_last,
+          job_last: head.job_last,
+          out_fmt: head_fmt.out_fmt
+      };
+
+  // Carry the beat fields beside the lanes
+  logic  [LANE_LAT-1:0] side_valid_r;
+  side_t [LANE_LAT-1:0] side_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      side_valid_r <= '0;
+    end else begin
+      side_valid_r <= {side_valid_r[LANE_LAT-2:0], dispatch};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    side_r <= {side_r[LANE_LAT-2:0], side_in};
+  end
+
+  assign side_valid = side_valid_r[LANE_LAT-1];
+  assign side_out   = side_r[LANE_LAT-1];
+
+  // Hold finished beats for the packer; credits keep room for every beat in the lanes
+  assign out_push   = side_valid;
+
+  abx_fifo #(
+      .WIDTH($bits(done_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_push),
+      .o_ready(out_ready),
+      .i_data ({side_out, lane_value}),
+      .o_valid(out_valid),
+      .i_ready(out_pop),
+      .o_data (out_beat),
+      .o_count(out_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= '0;
+    end else begin
+      credit_r <= credit_r + CREDIT_W'(dispatch) - CREDIT_W'(out_pop);
+    end
+  end
+
+  // Place a finished beat in its staging row, densely in the output format
+  side_t                       beat;
+  logic                        beat_aborted;
+  logic       [     ROW_W-1:0] beat_row;
+  logic       [    SCOL_W-1:0] beat_col;
+  logic       [           2:0] beat_bytes;
+  logic       [    SCOL_W+1:0] beat_offset;
+  line_addr_t                  beat_addr;
+  logic       [   LBYTE_W-1:0] beat_first;
+  line_t                       beat_data;
+  logic       [LINE_BYTES-1:0] beat_be;
+  logic                        slot_open;
+  logic                        flush_old;
+  logic                        beat_take;
+  line_t                       merged_data;
+  logic       [LINE_BYTES-1:0] merged_be;
+
+  assign beat = out_beat.side;
+  assign beat_aborted = i_ctx_abort[beat.ctx];
+  assign beat_row = beat.m[ROW_W-1:0];
+  assign beat_col = beat.n0[SCOL_W-1:0];
+  assign beat_bytes = out_bytes(beat.out_fmt);
+  assign beat_offset = (SCOL_W + 2)'(beat_col) * (SCOL_W + 2)'(beat_bytes);
+  assign beat_first = beat_offset[LBYTE_W-1:0];
+  assign beat_addr = line_addr_t'(STAGE_BASE + int'(cur_slot_r) * STAGE_SLOT_LINES +
+                                  int'(beat_row) * STAGE_ROW_LINES + (int'(beat_offset) >> LBYTE_W));
+
+  always_comb begin
+    beat_data = '0;
+    beat_be   = '0;
+    for (int i = 0; i < POST_LANES; i++) begin
+      if (i < int'(beat.count)) begin
+        if (beat_bytes == 3'd1) begin
+          beat_data[8*(int'(beat_first)+i)+:8] = out_beat.data[i][7:0];
+          beat_be[int'(beat_first)+i] = 1'b1;
+        end else begin
+          beat_data[8*(int'(beat_first)+4*i)+:32] = out_beat.data[i];
+          beat_be[int'(beat_first)+4*i+:4] = '1;
+        end
+      end
+    end
+  end
+
+  // Merge beats of one staging line; flush a line when the next beat leaves it
+  assign slot_open = slot_state_r[cur_slot_r] != SLOT_HANDED && !rb_pend_r;
+  assign flush_old = acc_valid_r && (acc_done_r || (out_valid && !beat_aborted && slot_open &&
+                                                    beat_addr != acc_addr_r) ||
+                                     i_ctx_abort[acc_ctx_r]);
+  assign beat_take = out_valid && !beat_aborted && slot_open &&
+      (!acc_valid_r || (flush_old && wq_ready) || (!acc_done_r && beat_addr == acc_addr_r));
+  assign out_pop = out_valid && (beat_aborted || beat_take);
+  assign merged_data = (acc_valid_r && !flush_old) ? (acc_data_r & ~be_mask(
+      beat_be
+  )) | beat_data : beat_data;
+  assign merged_be = (acc_valid_r && !flush_old) ? acc_be_r | beat_be : beat_be;
+
+  function automatic line_t be_mask(logic [LINE_BYTES-1:0] be);
+    line_t mask;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      mask[8*b+:8] = {8{be[b]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [CW_PER_LINE-1:0] cw_of(logic [LINE_BYTES-1:0] be);
+    logic [CW_PER_LINE-1:0] cw;
+    for (int c = 0; c < CW_PER_LINE; c++) begin
+      cw[c] = be[8*c+:8] != '0;
+    end
+    return cw;
+  endfunction
+
+  assign wq_push = flush_old && !i_ctx_abort[acc_ctx_r] && wq_ready;
+  assign wq_in   = '{ctx: acc_ctx_r, addr: acc_addr_r, cw_en: cw_of(acc_be_r), data: acc_data_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_valid_r <= 1'b0;
+      acc_done_r <= 1'b0;
+      acc_ctx_r <= '0;
+      acc_addr_r <= '0;
+      acc_be_r <= '0;
+    end else begin
+      if (flush_old && (wq_ready || i_ctx_abort[acc_ctx_r])) begin
+        acc_valid_r <= 1'b0;
+      end
+      if (beat_take) begin
+        acc_valid_r <= 1'b1;
+        acc_done_r <= beat.row_last || merged_be == '1;
+        acc_ctx_r <= beat.ctx;
+        acc_addr_r <= beat_addr;
+        acc_be_r <= merged_be;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      acc_data_r <= merged_data;
+    end
+  end
+
+  // Staging writes go through a short queue
+  abx_fifo #(
+      .WIDTH($bits(write_t)),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wq_push),
+      .o_ready(wq_ready),
+      .i_data (wq_in),
+      .o_valid(wq_valid),
+      .i_ready(wq_pop),
+      .o_data (wq_head),
+      .o_count(wq_count)
+  );
+
+  // Scratchpad port: a presented request holds, otherwise vector reads go first
+  assign sp_use_fill = sp_presented_r ? sp_was_fill_r : fill_req_r;
+  assign o_sp_valid = sp_use_fill ? fill_req_r : wq_valid;
+  assign fill_take = o_sp_valid && i_sp_ready && sp_use_fill;
+  assign wq_pop = o_sp_valid && i_sp_ready && !sp_use_fill;
+
+  always_comb begin
+    o_sp_req = '0;
+    if (sp_use_fill) begin
+      o_sp_req.addr = fill_addr_r;
+    end else begin
+      o_sp_req.we = 1'b1;
+      o_sp_req.cw_en = wq_head.cw_en;
+      o_sp_req.addr = wq_head.addr;
+      o_sp_req.wdata = wq_head.data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_presented_r <= 1'b0;
+      sp_was_fill_r  <= 1'b0;
+    end else begin
+      sp_presented_r <= o_sp_valid && !i_sp_ready;
+      sp_was_fill_r  <= sp_use_fill;
+    end
+  end
+
+  // Hand a finished row block to the store, then move to the other slot
+  logic rb_hand;
+  logic rb_drop;
+
+  assign rb_hand = o_rb_valid && i_rb_ready;
+  assign o_rb_valid = rb_presented_r ||
+      (rb_pend_r && !acc_valid_r && wq_count == '0 && !i_ctx_abort[rb_r.ctx]);
+  assign o_rb = rb_r;
+  assign rb_drop = rb_pend_r && !rb_presented_r && i_ctx_abort[rb_r.ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rb_presented_r <= 1'b0;
+    end else begin
+      rb_presented_r <= o_rb_valid && !i_rb_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_slot_r <= 1'b0;
+      slot_state_r <= '{default: SLOT_FREE};
+      slot_ctx_r <= '0;
+      rb_pend_r <= 1'b0;
+      rb_r <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (slot_state_r[s] == SLOT_FILL && i_ctx_abort[slot_ctx_r[s]] &&
+            !(rb_presented_r && rb_r.slot == 1'(s))) begin
+          slot_state_r[s] <= SLOT_FREE;
+        end
+        if (i_slot_free_valid && i_slot_free == 1'(s)) begin
+          slot_state_r[s] <= SLOT_FREE;
+        end
+      end
+      if (beat_take) begin
+        slot_state_r[cur_slot_r] <= SLOT_FILL;
+        slot_ctx_r[cur_slot_r]   <= beat.ctx;
+        if (beat.rb_last) begin
+          rb_pend_r <= 1'b1;
+          rb_r.ctx <= beat.ctx;
+          rb_r.slot <= cur_slot_r;
+          rb_r.m0 <= beat.m & ~16'(ARRAY_ROWS - 1);
+          rb_r.rows <= (ROW_W + 1)'(beat_row) + 1'b1;
+          rb_r.n0 <= beat.n0 & ~16'(SUPER_N - 1);
+          rb_r.cols <= SUPER_N_W'(beat_col) + SUPER_N_W'(beat.count);
+          rb_r.out_fmt <= beat.out_fmt;
+          rb_r.job_last <= beat.job_last;
+        end
+      end
+      if (rb_hand) begin
+        rb_pend_r <= 1'b0;
+        slot_state_r[rb_r.slot] <= SLOT_HANDED;
+        cur_slot_r <= !rb_r.slot;
+      end
+      if (rb_drop) begin
+        rb_pend_r <= 1'b0;
+        slot_state_r[rb_r.slot] <= SLOT_FREE;
+      end
+    end
+  end
+
+  // Report a poisoned vector line
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err_valid <= 1'b0;
+      o_err <= '0;
+    end else begin
+      o_err_valid <= fill_rsp && i_sp_rsp.poison && !i_ctx_abort[fill_ctx_r];
+      o_err.ctx <= fill_ctx_r;
+      o_err.code <= ST_POISON;
+      o_err.detail <= '0;
+      o_err.addr <= '0;
+    end
+  end
+
+  // Count each context's beats, queued writes and pending work
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_r  <= '0;
+      wq_ctx_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        beats_r[c] <= beats_r[c] + BEAT_CNT_W'(i_in_valid && in_ready && i_in.ctx == CTX_W'(c)) -
+            BEAT_CNT_W'(head_pop && head_aborted && head.ctx == CTX_W'(c)) -
+            BEAT_CNT_W'(out_pop && beat.ctx == CTX_W'(c));
+        wq_ctx_r[c] <= wq_ctx_r[c] + WQ_CNT_W'(wq_push && acc_ctx_r == CTX_W'(c)) -
+            WQ_CNT_W'(wq_pop && wq_head.ctx == CTX_W'(c));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_ctx_idle[c] = beats_r[c] == '0 && wq_ctx_r[c] == '0 &&
+          !(acc_valid_r && acc_ctx_r == CTX_W'(c)) &&
+          !(fill_busy_r && fill_ctx_r == CTX_W'(c)) &&
+          !(rb_pend_r && rb_r.ctx == CTX_W'(c)) &&
+          !(rb_presented_r && rb_r.ctx == CTX_W'(c));
+      for (int s = 0; s < 2; s++) begin
+        if (slot_state_r[s] == SLOT_FILL && slot_ctx_r[s] == CTX_W'(c)) begin
+          o_ctx_idle[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Only the output fields of the format word and the data of a response are used
+  logic unused;
+  assign unused = ^{i_sp_rsp_valid, i_sp_rsp.corrected, out_ready, out_count, in_count, lane_valid,
+                    head_fmt.reserved, head_fmt.ordered, head_fmt.trans_a, head_fmt.trans_b,
+                    head_fmt.in_fmt};
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // Handshakes hold
+  assert property (o_sp_valid && !i_sp_ready |=> o_sp_valid && $stable(o_sp_req));
+  assert property (o_rb_valid && !i_rb_ready |=> o_rb_valid && $stable(o_rb));
+
+  // Read data arrives exactly SPAD_RD_LAT cycles after the request
+  assert property (i_sp_rsp_valid == fill_rsp);
+
+  // Credits keep the output queue from overflowing
+  assert property (out_push |-> out_ready);
+  assert property (lane_valid[0] == side_valid);
+
+  // A slot is handed back only after it was handed over
+  assert property (i_slot_free_valid |-> slot_state_r[i_slot_free] == SLOT_HANDED);
+`endif
 
 endmodule

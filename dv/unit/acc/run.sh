@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Build and run the accumulator unit testbench on every build
+#
+# Usage: run.sh [build folder], default build/acc. The testbench checks the
+# block sum conversion and the whole unit against FP32 routines of the
+# reference model through DPI. A build that does not compile or a run that
+# does not print its DONE line counts as one more failure.
+
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${1:-$root/build/acc}
+seed=${SEED:-1}
+passed=0
+failed=0
+
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+sources=(
+  "$root/rtl/pkg/abx_cfg_pkg.sv"
+  "$root/rtl/pkg/abx_pkg.sv"
+  "$root/rtl/lib/abx_fifo.sv"
+  "$root/rtl/lib/abx_pipe.sv"
+  "$root/rtl/acc/abx_acc_fp_pkg.sv"
+  "$root/rtl/acc/abx_acc_pkg.sv"
+  "$root/rtl/acc/abx_acc_fp_add.sv"
+  "$root/rtl/acc/abx_acc_cvt.sv"
+  "$root/rtl/acc/abx_acc_lane.sv"
+  "$root/rtl/acc/abx_acc.sv"
+  "$here/tb_acc.sv"
+)
+csources=(
+  "$root/dv/model/abx_model.c"
+)
+
+for config in ${CONFIGS:-small edge server}; do
+  case $config in
+    small) define=+define+ABX_BUILD_SMALL ;;
+    edge) define=+define+ABX_BUILD_EDGE ;;
+    *) define= ;;
+  esac
+  dir=$build/$config
+  mkdir -p "$dir"
+  echo "Building tb_acc ($config)"
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define \
+      -CFLAGS "-O1 -I$root/dv/model" -I"$here" --top-module tb_acc -Mdir "$dir/obj" -o sim \
+      "${sources[@]}" "${csources[@]}" > "$dir/build.log" 2>&1; then
+    tail -n 30 "$dir/build.log"
+    echo "FAIL tb_acc ($config) does not build"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  echo "Running tb_acc ($config), seed $seed"
+  timeout 1200 "$dir/obj/sim" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 \
+      > "$dir/run.log" 2>&1
+  status=$?
+  sed "s/^\(PASS\|FAIL\) /\1 $config /" "$dir/run.log" | grep -v '^ERROR' | head -n 60
+  grep -m 20 '^ERROR\|%Error\|Assertion' "$dir/run.log"
+  passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))
+  failed=$((failed + $(grep -c '^FAIL ' "$dir/run.log")))
+  if [ $status -ne 0 ] || ! grep -q '^DONE tb_acc$' "$dir/run.log"; then
+    echo "FAIL tb_acc ($config) stopped early (exit status $status)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,175 @@
+// Accumulator test list
+
+// A random job of one format with random shape and K steps
+task automatic random_job(fmt_in_e fmt, int max_steps, bit short_k);
+  int tiles_m;
+  int tiles_n;
+  int k_steps;
+  int k_last;
+  tiles_m = $urandom_range(1, TILES_M);
+  tiles_n = $urandom_range(1, TILES_N);
+  k_steps = $urandom_range(1, max_steps);
+  k_last  = short_k ? $urandom_range(1, 40) : $urandom_range(1, K_STEP);
+  run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, tiles_m, tiles_n, $urandom_range(
+          1, ARRAY_ROWS), $urandom_range(1, ARRAY_COLS), k_steps, k_last, FAULT_NONE, 0);
+endtask
+
+// Jobs of one format, back to back
+task automatic run_format(string name, fmt_in_e fmt, int jobs, int max_steps, bit short_k);
+  int bad_before;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  for (int j = 0; j < jobs; j++) begin
+    random_job(fmt, max_steps, short_k);
+  end
+  drain_passes(name);
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// A fault the unit must turn into a bad pass, recovered by one retry
+task automatic run_fault(string name, fmt_in_e fmt, fault_e fault);
+  int bad_before;
+  int bad_passes_before;
+  int pulses_before;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  bad_passes_before = bad_passes;
+  pulses_before = cksum_pulses;
+  run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M), $urandom_range(
+          1, TILES_N), $urandom_range(1, ARRAY_ROWS), $urandom_range(1, ARRAY_COLS), 2,
+          $urandom_range(1, K_STEP), fault, 1);
+  drain_passes(name);
+  repeat (4) @(posedge i_clk);
+  if (bad_passes != bad_passes_before + 1 || cksum_pulses != pulses_before + 1) begin
+    outcome_bad++;
+    $display("ERROR %s: %0d bad passes and %0d mismatch pulses, expected one each", name,
+             bad_passes - bad_passes_before, cksum_pulses - pulses_before);
+  end
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// A fault that fails the job with an error code; the context is then aborted
+task automatic run_error(string name, fmt_in_e fmt, fault_e fault, int k_steps, int fault_step,
+                         status_e code, logic [7:0] detail);
+  int   bad;
+  int   start;
+  int   errs_before;
+  int   bad_before;
+  ctx_t ctx;
+  bit   seen;
+  bad = 0;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  errs_before = err_log.size();
+  ctx = ctx_t'($urandom_range(0, NUM_CTX - 1));
+  fork
+    run_job(ctx, fmt, $urandom_range(1, TILES_M), $urandom_range(1, TILES_N), ARRAY_ROWS,
+            $urandom_range(1, ARRAY_COLS), k_steps, $urandom_range(1, K_STEP), fault, fault_step);
+  join_none
+  start = cycle;
+  seen  = 1'b0;
+  while (!seen && cycle - start < TIMEOUT) begin
+    @(posedge i_clk);
+    for (int i = errs_before; i < err_log.size(); i++) begin
+      if (err_log[i].ctx == ctx && err_log[i].code == code && err_log[i].detail == detail) begin
+        seen = 1'b1;
+      end
+    end
+  end
+  if (!seen) begin
+    bad++;
+    $display("ERROR %s: no error %s detail %0d for context %0d", name, code.name(), detail, ctx);
+  end
+  abort_ctx(ctx);
+  wait fork;
+  drain_passes(name);
+  job_stop[ctx] = 1'b0;
+  poison_line.delete();
+  err_log.delete();
+  report(name, bad + done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// Abort a job in the middle, then run another job on the same context
+task automatic run_abort(string name, fmt_in_e fmt);
+  int   bad_before;
+  ctx_t ctx;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  ctx = ctx_t'($urandom_range(0, NUM_CTX - 1));
+  fork
+    run_job(ctx, fmt, TILES_M, TILES_N, ARRAY_ROWS, ARRAY_COLS, 3, K_STEP, FAULT_NONE, 0);
+  join_none
+  repeat ($urandom_range(200, 2000)) @(posedge i_clk);
+  abort_ctx(ctx);
+  wait fork;
+  drain_passes(name);
+  job_stop[ctx] = 1'b0;
+  run_job(ctx, fmt, 1, 1, ARRAY_ROWS, ARRAY_COLS, 2, 40, FAULT_NONE, 0);
+  drain_passes(name);
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+task automatic run_tests();
+  fmt_in_e fp_fmts[2] = '{FMT_E4M3, FMT_MXFP4};
+
+  run_format("int8 one K step", FMT_INT8, 12, 1, 1'b0);
+  run_format("int8 several K steps", FMT_INT8, 10, 3, 1'b0);
+  run_format("int8 short K steps", FMT_INT8, 10, 3, 1'b1);
+  run_format("int4 several K steps", FMT_INT4, 6, 3, 1'b0);
+  // FP blocks drain without gaps, so a late preload leaves a backlog in every lane until the
+  // pass ends. The stash holds ARRAY_COLS values, which covers the deadline-ordered preload
+  // with the scratchpad taking at least nine requests in ten.
+  sp_ready_pct = 95;
+  if (FP_ENABLE) begin
+    run_format("e4m3 several K steps", FMT_E4M3, 8, 3, 1'b0);
+    run_format("e4m3 short K steps", FMT_E4M3, 6, 3, 1'b1);
+    run_format("mxfp4 several K steps", FMT_MXFP4, 8, 3, 1'b0);
+    run_format("mxfp4 short K steps", FMT_MXFP4, 6, 3, 1'b1);
+  end
+
+  // Mixed formats back to back under heavy backpressure
+  sp_ready_pct = 30;
+  out_ready_pct = 25;
+  feed_ready_pct = 50;
+  chk_delay = 1;
+  for (int j = 0; j < 10; j++) begin
+    fmt_in_e fmt;
+    fmt = FP_ENABLE ? fmt_in_e'($urandom_range(0, 3)) : fmt_in_e'($urandom_range(0, 1));
+    random_job(fmt, (fmt == FMT_E4M3 || fmt == FMT_MXFP4) ? 1 : 3, $urandom_range(0, 1) == 1);
+  end
+  drain_passes("mixed formats under backpressure");
+  report("mixed formats under backpressure", done_bad + outcome_bad + data_bad + beat_bad);
+  sp_ready_pct = 95;
+  out_ready_pct = 80;
+  feed_ready_pct = 80;
+  chk_delay = 3;
+
+  // Faults found before the writeback
+  run_fault("drain value mismatch, integer", FMT_INT8, FAULT_DRAIN);
+  run_fault("check value mismatch, integer", FMT_INT8, FAULT_CHECK);
+  run_fault("array parity report, integer", FMT_INT4, FAULT_ARRAY);
+  run_fault("tile-buffer parity in the fold, integer", FMT_INT8, FAULT_TILE_PARITY);
+  run_fault("upset after the fold, integer", FMT_INT8, FAULT_FOLD);
+  if (FP_ENABLE) begin
+    run_fault("drain value mismatch, FP", fp_fmts[$urandom_range(0, 1)], FAULT_DRAIN);
+    run_fault("check value mismatch, FP", fp_fmts[$urandom_range(0, 1)], FAULT_CHECK);
+    run_fault("array parity report, FP", fp_fmts[$urandom_range(0, 1)], FAULT_ARRAY);
+    run_fault("tile-buffer parity in the fold, FP", fp_fmts[$urandom_range(0, 1)],
+              FAULT_TILE_PARITY);
+  end
+  chk_delay = 2;
+
+  // Faults that fail the job
+  run_error("parity at writeback", FMT_INT8, FAULT_WRITEBACK, 2, 0, ST_CHECKSUM, 8'd2);
+  run_error("parity while streaming", FMT_INT8, FAULT_WRITEBACK, 1, 0, ST_CHECKSUM, 8'd2);
+  run_error("poisoned partial sums", FMT_INT8, FAULT_POISON, 2, 1, ST_POISON, 8'd0);
+  if (FP_ENABLE) begin
+    run_error("poisoned partial sums, FP", FMT_MXFP4, FAULT_POISON, 3, 2, ST_POISON, 8'd0);
+  end
+
+  // Aborts
+  run_abort("abort in the middle of an integer job", FMT_INT8);
+  if (FP_ENABLE) begin
+    run_abort("abort in the middle of an FP job", FMT_E4M3);
+  end
+
+  report("scratchpad accesses stay in the partial-sum region", stray_sp);
+  report("one mismatch pulse per bad pass", (cksum_pulses == bad_passes) ? 0 : 1);
+  report("every context idle at the end", (o_ctx_idle == '1) ? 0 : 1);
+endtask

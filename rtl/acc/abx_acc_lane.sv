@@ -1,0 +1,691 @@
+// Accumulator lane
+
+module abx_acc_lane
+  import abx_cfg_pkg::*;
+  import abx_pkg::*;
+  import abx_acc_pkg::*;
+  import abx_acc_fp_pkg::*;
+(
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  lane_slot_t [     SLOTS-1:0]                 i_slot,
+    input  logic       [     SLOTS-1:0]                 i_start,
+    input  logic                                        i_start_loaded,
+    input  logic       [     SLOTS-1:0]                 i_release_loads,
+    input  logic                                        i_pre_valid,
+    input  logic                                        i_pre_slot,
+    input  logic       [LINE_IDX_W-1:0]                 i_pre_line,
+    input  logic       [ LINE_VALS-1:0][          31:0] i_pre_data,
+    input  logic                                        i_pre_sum_valid,
+    input  logic                                        i_pre_sum_slot,
+    input  logic       [          31:0]                 i_pre_sum,
+    input  drain_t                                      i_drain,
+    input  chk_t                                        i_chk,
+    input  col_scale_t                                  i_col_scale,
+    input  row_scale_t [  MX_DEPTH-1:0]                 i_row_scale,
+    output logic       [ COL_IDX_W-1:0]                 o_col,
+    output logic       [  MX_PTR_W-1:0]                 o_mx_ptr,
+    output logic       [     SLOTS-1:0]                 o_done,
+    output logic       [     SLOTS-1:0]                 o_bad,
+    output entry_t     [     SLOTS-1:0][ARRAY_COLS-1:0] o_buf
+);
+
+  localparam int unsigned FOLD_LAT = FP_ENABLE ? FP_ADD_LAT : 1;
+  localparam int unsigned CVT_LAT = FP_ENABLE ? 3 : 0;
+  localparam int unsigned STASH_W = 1 + COL_IDX_W + 32;
+  localparam int unsigned FLIGHT_W = $clog2(STASH_DEPTH + CVT_LAT + FOLD_LAT + 4);
+  localparam int unsigned PEND_W = 3;
+  localparam int unsigned CHK_WAIT = 15;
+  localparam int unsigned LINE_SHIFT = $clog2(LINE_VALS);
+  localparam logic [COL_IDX_W-1:0] LAST_COL = COL_IDX_W'(ARRAY_COLS - 1);
+
+  // Tile buffer line holding a column
+  function automatic logic [LINE_IDX_W-1:0] line_of(logic [COL_IDX_W-1:0] col);
+    return LINE_IDX_W'({1'b0, col} >> LINE_SHIFT);
+  endfunction
+
+  // Tile buffers
+  entry_t [             SLOTS-1:0][ARRAY_COLS-1:0] buf_r;
+  logic   [             SLOTS-1:0][ ROW_LINES-1:0] loaded_r;
+
+  // Per-slot progress
+  logic   [             SLOTS-1:0]                 arrived_r;
+  logic   [             SLOTS-1:0]                 bad_r;
+  logic   [             SLOTS-1:0][   BLOCK_W-1:0] blocks_r;
+  logic   [             SLOTS-1:0][  FLIGHT_W-1:0] flight_r;
+  logic   [             SLOTS-1:0][    PEND_W-1:0] sum_pend_r;
+  logic   [             SLOTS-1:0][          31:0] pre_sum_r;
+  logic   [             SLOTS-1:0][          31:0] chk_value_r;
+  logic   [             SLOTS-1:0]                 verified_r;
+  logic   [             SLOTS-1:0]                 bad_set;
+  logic   [             SLOTS-1:0]                 arrived_set;
+  logic   [             SLOTS-1:0]                 flight_inc;
+  logic   [             SLOTS-1:0]                 flight_dec;
+
+  // Arrival side
+  drain_t                                          drain_r;
+  chk_t                                            chk_r;
+  logic                                            cur_r;
+  logic   [         COL_IDX_W-1:0]                 col_r;
+  logic                                            owner_r;
+  logic                                            owned_r;
+  logic   [        PASS_SEQ_W-1:0]                 block_seq_r;
+  logic                                            block_last_r;
+  logic   [             CHK_W-1:0]                 row_sum_r;
+  logic   [          MX_PTR_W-1:0]                 mx_ptr_r;
+
+  // Check value pairing
+  logic                                            sum_hold_valid_r;
+  logic   [             CHK_W-1:0]                 sum_hold_r;
+  logic                                            sum_hold_owner_r;
+  logic                                            sum_hold_last_r;
+  logic   [        PASS_SEQ_W-1:0]                 sum_hold_seq_r;
+  logic   [$clog2(CHK_WAIT+1)-1:0]                 sum_wait_r;
+  logic                                            chk_hold_valid_r;
+  chk_t                                            chk_hold_r;
+
+  // Register the drain and the check value
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+      chk_r   <= '0;
+    end else begin
+      drain_r <= i_drain;
+      chk_r   <= i_chk;
+    end
+  end
+
+  assign o_col = col_r;
+  assign o_mx_ptr = mx_ptr_r;
+
+  // Find the slot that owns a block at its first column
+  logic                  block_start;
+  logic                  block_end;
+  logic                  broken;
+  logic                  owner;
+  logic                  owned;
+  logic                  switch_pass;
+  logic                  owner_fp;
+  logic [PASS_SEQ_W-1:0] value_seq;
+  logic [   BLOCK_W-1:0] blocks_next;
+  logic                  pass_end;
+  logic [     CHK_W-1:0] row_sum_next;
+
+  assign block_start = drain_r.valid && col_r == '0;
+  assign block_end = drain_r.valid && col_r == LAST_COL;
+  assign broken = !drain_r.valid && col_r != '0;
+  assign value_seq = drain_r.pass_seq;
+
+  always_comb begin
+    owner = owner_r;
+    owned = owned_r;
+    switch_pass = 1'b0;
+    if (block_start) begin
+      owner = cur_r;
+      owned = 1'b0;
+      if (i_slot[cur_r].active && !arrived_r[cur_r] && i_slot[cur_r].seq == value_seq) begin
+        owned = 1'b1;
+      end else if (i_slot[!cur_r].active && !arrived_r[!cur_r] &&
+                   i_slot[!cur_r].seq == value_seq) begin
+        owner = !cur_r;
+        owned = 1'b1;
+        switch_pass = 1'b1;
+      end
+    end
+  end
+
+  assign owner_fp = FP_ENABLE && i_slot[owner].is_fp;
+  assign blocks_next = blocks_r[owner] + 1'b1;
+  assign pass_end = block_end && owned &&
+      (blocks_next == i_slot[owner].blocks || (block_start ? drain_r.pass_last : block_last_r));
+  assign row_sum_next = (block_start ? '0 : row_sum_r) + CHK_W'($signed(drain_r.data));
+
+  // Walk columns and blocks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_r <= 1'b0;
+      col_r <= '0;
+      owner_r <= 1'b0;
+      owned_r <= 1'b0;
+      block_seq_r <= '0;
+      block_last_r <= 1'b0;
+      row_sum_r <= '0;
+      mx_ptr_r <= '0;
+    end else begin
+      if (block_start) begin
+        owner_r <= owner;
+        owned_r <= owned;
+        block_seq_r <= drain_r.pass_seq;
+        block_last_r <= drain_r.pass_last;
+        if (switch_pass) begin
+          cur_r <= owner;
+        end
+      end
+      if (drain_r.valid) begin
+        row_sum_r <= row_sum_next;
+        col_r <= block_end ? '0 : col_r + 1'b1;
+      end else if (broken) begin
+        col_r <= '0;
+      end
+      if ((block_end || broken) && owner_fp) begin
+        mx_ptr_r <= mx_ptr_r + 1'b1;
+      end
+      if (pass_end) begin
+        cur_r <= !owner;
+      end
+    end
+  end
+
+  // Flag broken blocks, stray blocks and tags that change inside a block
+  logic tag_mismatch;
+
+  assign tag_mismatch = drain_r.valid && !block_start &&
+      (drain_r.pass_seq != block_seq_r || drain_r.pass_last != block_last_r);
+
+  // Pair each block's row sum with the check value of that block
+  logic                  sum_in_valid;
+  logic                  chk_in_valid;
+  logic                  pair;
+  logic [     CHK_W-1:0] pair_sum;
+  logic                  pair_owner;
+  logic [PASS_SEQ_W-1:0] pair_seq;
+  logic                  pair_last;
+  chk_t                  pair_chk;
+  logic                  sum_mismatch;
+  logic                  sum_orphan;
+  logic                  sum_bad_slot;
+  logic                  chk_orphan;
+  logic                  sum_timeout;
+  logic [PASS_SEQ_W-1:0] block_seq_now;
+  logic                  block_last_now;
+
+  assign block_seq_now = block_start ? drain_r.pass_seq : block_seq_r;
+  assign block_last_now = block_start ? drain_r.pass_last : block_last_r;
+
+  assign sum_in_valid = block_end && owned;
+  assign chk_in_valid = chk_r.valid;
+  assign pair = (sum_hold_valid_r || sum_in_valid) && (chk_hold_valid_r || chk_in_valid);
+  assign pair_sum = sum_hold_valid_r ? sum_hold_r : row_sum_next;
+  assign pair_owner = sum_hold_valid_r ? sum_hold_owner_r : owner;
+  assign pair_seq = sum_hold_valid_r ? sum_hold_seq_r : block_seq_now;
+  assign pair_last = sum_hold_valid_r ? sum_hold_last_r : block_last_now;
+  assign pair_chk = chk_hold_valid_r ? chk_hold_r : chk_r;
+  assign sum_mismatch = pair && (pair_sum != pair_chk.data || pair_seq != pair_chk.pass_seq ||
+                                 pair_last != pair_chk.pass_last);
+  assign sum_timeout = sum_hold_valid_r && sum_wait_r == CHK_WAIT[$bits(sum_wait_r)-1:0];
+  assign sum_orphan = (!pair && sum_hold_valid_r && sum_in_valid) || (sum_timeout && !pair);
+  assign sum_bad_slot = sum_orphan ? sum_hold_owner_r : pair_owner;
+  assign chk_orphan = !pair && chk_hold_valid_r && chk_in_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_hold_valid_r <= 1'b0;
+      sum_hold_r <= '0;
+      sum_hold_owner_r <= 1'b0;
+      sum_hold_last_r <= 1'b0;
+      sum_hold_seq_r <= '0;
+      sum_wait_r <= '0;
+      chk_hold_valid_r <= 1'b0;
+      chk_hold_r <= '0;
+    end else begin
+      // Keep what the pair did not use
+      if (pair) begin
+        sum_hold_valid_r <= sum_hold_valid_r && sum_in_valid;
+        chk_hold_valid_r <= chk_hold_valid_r && chk_in_valid;
+      end else begin
+        sum_hold_valid_r <= (sum_hold_valid_r && !sum_timeout) || sum_in_valid;
+        chk_hold_valid_r <= chk_hold_valid_r || chk_in_valid;
+      end
+      if (sum_in_valid) begin
+        sum_hold_r <= row_sum_next;
+        sum_hold_owner_r <= owner;
+        sum_hold_last_r <= block_last_now;
+        sum_hold_seq_r <= block_seq_now;
+      end
+      if (chk_in_valid) begin
+        chk_hold_r <= chk_r;
+      end
+      if (sum_in_valid || !sum_hold_valid_r) begin
+        sum_wait_r <= '0;
+      end else if (!sum_timeout) begin
+        sum_wait_r <= sum_wait_r + 1'b1;
+      end
+    end
+  end
+
+  // Keep the integer check value for the check after the fold
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_value_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_start[s]) begin
+          chk_value_r[s] <= '0;
+        end else if (pair && pair_owner == 1'(s)) begin
+          chk_value_r[s] <= pair_chk.data[31:0];
+        end
+      end
+    end
+  end
+
+  // Scale the FP block sum by its E8M0 scales
+  row_scale_t row_scale;
+  logic       mx_mismatch;
+
+  assign row_scale = i_row_scale[mx_ptr_r];
+  assign mx_mismatch = drain_r.valid && owned && owner_fp &&
+      (!row_scale.valid || !i_col_scale.valid || i_col_scale.col != col_r ||
+       row_scale.seq != drain_r.pass_seq || row_scale.pass_last != drain_r.pass_last);
+
+  // Convert, then queue the values that wait for their partial sum
+  logic                             cvt_in;
+  logic                             cvt_valid;
+  logic                             cvt_slot;
+  logic [            COL_IDX_W-1:0] cvt_col;
+  logic [                     31:0] cvt_value;
+  logic                             stash_ready;
+  logic                             stash_overflow;
+  logic                             stash_valid;
+  logic                             stash_pop;
+  logic [$clog2(STASH_DEPTH+1)-1:0] stash_count;
+  logic [              STASH_W-1:0] stash_head;
+  logic                             head_slot;
+  logic [            COL_IDX_W-1:0] head_col;
+  logic [                     31:0] head_value;
+
+  assign cvt_in = drain_r.valid && owned;
+
+  if (FP_ENABLE) begin : g_cvt
+    localparam int unsigned TAG_W = 2 + COL_IDX_W + 32;
+    logic    [TAG_W-1:0] tag_out;
+    fp32_t               fp_value;
+    fp_exp_t             exponent;
+    logic                value_nan;
+
+    assign exponent = fp_exp_t'(row_scale.scale) + fp_exp_t'(i_col_scale.scale) -
+        fp_exp_t'(254) - fp_exp_t'(i_slot[owner].mxfp4 ? MXFP4_UNIT : E4M3_UNIT);
+    assign value_nan = row_scale.nan || i_col_scale.nan || row_scale.scale == 8'hff ||
+        i_col_scale.scale == 8'hff;
+
+    abx_acc_cvt #(
+        .IN_W (CELL_ACC_W),
+        .TAG_W(TAG_W)
+    ) u_cvt (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (cvt_in),
+        .i_value   (drain_r.data),
+        .i_exponent(exponent),
+        .i_nan     (value_nan),
+        .i_tag     ({owner_fp, owner, col_r, drain_r.data[31:0]}),
+        .o_valid   (cvt_valid),
+        .o_value   (fp_value),
+        .o_tag     (tag_out)
+    );
+
+    assign cvt_slot  = tag_out[TAG_W-2];
+    assign cvt_col   = tag_out[32+:COL_IDX_W];
+    assign cvt_value = tag_out[TAG_W-1] ? fp_value : tag_out[31:0];
+  end else begin : g_int
+    // Integer-only builds carry no MX scales
+    logic unused_scales;
+    assign unused_scales = ^{row_scale.scale, row_scale.nan, i_col_scale.scale, i_col_scale.nan};
+
+    assign cvt_valid = cvt_in;
+    assign cvt_slot = owner;
+    assign cvt_col = col_r;
+    assign cvt_value = drain_r.data[31:0];
+  end
+
+  assign stash_overflow = cvt_valid && !stash_ready;
+
+  abx_fifo #(
+      .WIDTH(STASH_W),
+      .DEPTH(STASH_DEPTH)
+  ) u_stash (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cvt_valid),
+      .o_ready(stash_ready),
+      .i_data ({cvt_slot, cvt_col, cvt_value}),
+      .o_valid(stash_valid),
+      .i_ready(stash_pop),
+      .o_data (stash_head),
+      .o_count(stash_count)
+  );
+
+  assign head_slot  = stash_head[STASH_W-1];
+  assign head_col   = stash_head[32+:COL_IDX_W];
+  assign head_value = stash_head[31:0];
+
+  // Fold a value once its line is loaded and no fold of that entry is in flight
+  logic [    FOLD_LAT:0]                hazard_valid_r;
+  logic [    FOLD_LAT:0]                hazard_slot_r;
+  logic [    FOLD_LAT:0][COL_IDX_W-1:0] hazard_col_r;
+  logic                                 hazard;
+  logic [LINE_IDX_W-1:0]                head_line;
+
+  assign head_line = line_of(head_col);
+
+  always_comb begin
+    hazard = 1'b0;
+    for (int i = 0; i <= FOLD_LAT; i++) begin
+      if (hazard_valid_r[i] && hazard_slot_r[i] == head_slot && hazard_col_r[i] == head_col) begin
+        hazard = 1'b1;
+      end
+    end
+  end
+
+  assign stash_pop = stash_valid && loaded_r[head_slot][head_line] && !hazard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hazard_valid_r <= '0;
+      hazard_slot_r  <= '0;
+      hazard_col_r   <= '0;
+    end else begin
+      hazard_valid_r <= {hazard_valid_r[FOLD_LAT-1:0], stash_pop};
+      hazard_slot_r  <= {hazard_slot_r[FOLD_LAT-1:0], head_slot};
+      hazard_col_r   <= {hazard_col_r[FOLD_LAT-1:0], head_col};
+    end
+  end
+
+  // Read the partial sum
+  logic                   fold_valid_r;
+  logic                   fold_slot_r;
+  logic   [COL_IDX_W-1:0] fold_col_r;
+  logic                   fold_fp_r;
+  entry_t                 fold_old_r;
+  logic   [         31:0] fold_value_r;
+  logic                   fold_parity_bad;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fold_valid_r <= 1'b0;
+    end else begin
+      fold_valid_r <= stash_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stash_pop) begin
+      fold_slot_r <= head_slot;
+      fold_col_r <= head_col;
+      fold_fp_r <= FP_ENABLE && i_slot[head_slot].is_fp;
+      fold_old_r <= buf_r[head_slot][head_col];
+      fold_value_r <= head_value;
+    end
+  end
+
+  assign fold_parity_bad = fold_valid_r && entry_bad(fold_old_r);
+
+  // Add: INT32 with wrap-around, or FP32 to nearest even
+  localparam int unsigned FOLD_TAG_W = 1 + COL_IDX_W;
+  logic                   int_valid;
+  logic  [FOLD_TAG_W-1:0] int_tag;
+  logic  [          31:0] int_sum;
+  logic                   fp_valid;
+  logic  [FOLD_TAG_W-1:0] fp_tag;
+  fp32_t                  fp_sum;
+  logic                   write_valid;
+  logic                   write_slot;
+  logic  [ COL_IDX_W-1:0] write_col;
+  logic  [          31:0] write_value;
+
+  abx_pipe #(
+      .WIDTH (FOLD_TAG_W + 32),
+      .STAGES(FOLD_LAT)
+  ) u_int_add (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fold_valid_r && !fold_fp_r),
+      .i_data ({fold_slot_r, fold_col_r, fold_old_r[31:0] + fold_value_r}),
+      .o_valid(int_valid),
+      .o_data ({int_tag, int_sum})
+  );
+
+  if (FP_ENABLE) begin : g_fp_add
+    abx_acc_fp_add #(
+        .TAG_W(FOLD_TAG_W)
+    ) u_fp_add (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(fold_valid_r && fold_fp_r),
+        .i_a    (fold_old_r[31:0]),
+        .i_b    (fold_value_r),
+        .i_tag  ({fold_slot_r, fold_col_r}),
+        .o_valid(fp_valid),
+        .o_sum  (fp_sum),
+        .o_tag  (fp_tag)
+    );
+  end else begin : g_no_fp
+    assign fp_valid = 1'b0;
+    assign fp_tag   = '0;
+    assign fp_sum   = '0;
+  end
+
+  assign write_valid = int_valid || fp_valid;
+  assign write_slot  = fp_valid ? fp_tag[FOLD_TAG_W-1] : int_tag[FOLD_TAG_W-1];
+  assign write_col   = fp_valid ? fp_tag[COL_IDX_W-1:0] : int_tag[COL_IDX_W-1:0];
+  assign write_value = fp_valid ? fp_sum : int_sum;
+
+  // Count values from the drain until they are written back or dropped
+  always_comb begin
+    flight_inc = '0;
+    flight_dec = '0;
+    if (cvt_in) begin
+      flight_inc[owner] = 1'b1;
+    end
+    if (stash_overflow) begin
+      flight_dec[cvt_slot] = 1'b1;
+    end
+    if (write_valid) begin
+      flight_dec[write_slot] = 1'b1;
+    end
+  end
+
+  // Check the new partial sums of an integer pass against the check value
+  logic                   verify_busy_r;
+  logic                   verify_slot_r;
+  logic   [COL_IDX_W-1:0] verify_col_r;
+  logic   [         31:0] verify_sum_r;
+  logic   [    SLOTS-1:0] fold_done;
+  logic   [    SLOTS-1:0] verify_want;
+  logic                   verify_start;
+  logic                   verify_pick;
+  entry_t                 verify_entry;
+  logic                   verify_last;
+  logic                   verify_parity_bad;
+  logic                   verify_mismatch;
+  logic   [         31:0] verify_total;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      fold_done[s] = i_slot[s].active && arrived_r[s] && flight_r[s] == '0 &&
+          !(sum_hold_valid_r && sum_hold_owner_r == 1'(s));
+      verify_want[s] = fold_done[s] && !i_slot[s].is_fp && !verified_r[s] &&
+          (&loaded_r[s]) && sum_pend_r[s] == '0;
+    end
+  end
+
+  assign verify_start = !verify_busy_r && (verify_want != '0);
+  assign verify_pick = !verify_want[0];
+  assign verify_entry = buf_r[verify_slot_r][verify_col_r];
+  assign verify_last = verify_busy_r && verify_col_r == LAST_COL;
+  assign verify_parity_bad = verify_busy_r && entry_bad(verify_entry);
+  assign verify_total = verify_sum_r + verify_entry[31:0];
+  assign verify_mismatch = verify_last &&
+      verify_total != pre_sum_r[verify_slot_r] + chk_value_r[verify_slot_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verify_busy_r <= 1'b0;
+      verify_slot_r <= 1'b0;
+      verify_col_r  <= '0;
+      verify_sum_r  <= '0;
+    end else if (verify_start) begin
+      verify_busy_r <= 1'b1;
+      verify_slot_r <= verify_pick;
+      verify_col_r  <= '0;
+      verify_sum_r  <= '0;
+    end else if (verify_busy_r) begin
+      verify_col_r <= verify_col_r + 1'b1;
+      verify_sum_r <= verify_total;
+      if (verify_last) begin
+        verify_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  // Collect the reasons a pass goes bad
+  always_comb begin
+    bad_set = '0;
+    arrived_set = '0;
+    if (block_start && !owned && i_slot[cur_r].active) begin
+      bad_set[cur_r] = 1'b1;
+    end
+    if (switch_pass && !arrived_r[cur_r]) begin
+      bad_set[cur_r] = 1'b1;
+      arrived_set[cur_r] = 1'b1;
+    end
+    if ((broken || tag_mismatch) && i_slot[owner].active) begin
+      bad_set[owner] = 1'b1;
+    end
+    if (pass_end) begin
+      arrived_set[owner] = 1'b1;
+      if (!(blocks_next == i_slot[owner].blocks && block_last_r)) begin
+        bad_set[owner] = 1'b1;
+      end
+    end
+    if (sum_mismatch || sum_orphan) begin
+      bad_set[sum_bad_slot] = 1'b1;
+    end
+    if (chk_orphan && i_slot[cur_r].active) begin
+      bad_set[cur_r] = 1'b1;
+    end
+    if (mx_mismatch) begin
+      bad_set[owner] = 1'b1;
+    end
+    if (fold_parity_bad) begin
+      bad_set[fold_slot_r] = 1'b1;
+    end
+    if (stash_overflow) begin
+      bad_set[cvt_slot] = 1'b1;
+    end
+    if (verify_parity_bad || verify_mismatch) begin
+      bad_set[verify_slot_r] = 1'b1;
+    end
+  end
+
+  // Update per-slot state; a start clears its slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrived_r <= '0;
+      bad_r <= '0;
+      blocks_r <= '0;
+      flight_r <= '0;
+      sum_pend_r <= '0;
+      pre_sum_r <= '0;
+      verified_r <= '0;
+      loaded_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_start[s]) begin
+          arrived_r[s] <= 1'b0;
+          bad_r[s] <= 1'b0;
+          blocks_r[s] <= '0;
+          flight_r[s] <= '0;
+          sum_pend_r[s] <= '0;
+          pre_sum_r[s] <= '0;
+          verified_r[s] <= 1'b0;
+          loaded_r[s] <= i_start_loaded ? '1 : '0;
+        end else begin
+          if (arrived_set[s]) begin
+            arrived_r[s] <= 1'b1;
+          end
+          if (bad_set[s]) begin
+            bad_r[s] <= 1'b1;
+          end
+          if (block_end && owned && owner == 1'(s)) begin
+            blocks_r[s] <= blocks_next;
+          end
+          flight_r[s] <= flight_r[s] + FLIGHT_W'(flight_inc[s]) - FLIGHT_W'(flight_dec[s]);
+          sum_pend_r[s] <= sum_pend_r[s] +
+              PEND_W'(i_pre_valid && i_pre_slot == 1'(s)) -
+              PEND_W'(i_pre_sum_valid && i_pre_sum_slot == 1'(s));
+          if (i_pre_sum_valid && i_pre_sum_slot == 1'(s)) begin
+            pre_sum_r[s] <= pre_sum_r[s] + i_pre_sum;
+          end
+          if (verify_last && verify_slot_r == 1'(s)) begin
+            verified_r[s] <= 1'b1;
+          end
+          if (i_pre_valid && i_pre_slot == 1'(s)) begin
+            loaded_r[s][i_pre_line] <= 1'b1;
+          end
+          if (i_release_loads[s]) begin
+            loaded_r[s] <= '1;
+          end
+        end
+      end
+    end
+  end
+
+  // Write the tile buffers: clear at a start, preload lines, folded sums
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (i_start[s]) begin
+        buf_r[s] <= '0;
+      end else begin
+        if (i_pre_valid && i_pre_slot == 1'(s)) begin
+          for (int v = 0; v < LINE_VALS; v++) begin
+            buf_r[s][int'(i_pre_line)*LINE_VALS+v] <= make_entry(i_pre_data[v]);
+          end
+        end
+        if (write_valid && write_slot == 1'(s)) begin
+          buf_r[s][write_col] <= make_entry(write_value);
+        end
+      end
+    end
+  end
+
+  assign o_buf = buf_r;
+
+  // The check value's valid bit is consumed by the pairing, the stash count only by checks
+  logic unused;
+  assign unused = ^{pair_chk.valid, stash_count};
+  assign o_bad  = bad_r;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      o_done[s] = fold_done[s] && (i_slot[s].is_fp || verified_r[s]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // A fold never meets a preload of the same line
+  assert property (write_valid && i_pre_valid |-> !(write_slot == i_pre_slot && line_of(
+      write_col
+  ) == i_pre_line));
+
+  // Integer and FP folds never finish together
+  assert property (!(int_valid && fp_valid));
+
+  // In-flight counts never wrap
+  for (genvar s = 0; s < SLOTS; s++) begin : g_flight
+    assert property (flight_dec[s] && !flight_inc[s] |-> flight_r[s] != '0);
+    assert property (i_start[s] |-> flight_r[s] == '0);
+  end
+
+  // Drained values always find room in the stash
+  assert property (!stash_overflow)
+  else $error("abx_acc_lane: stash overflow");
+
+  // Column scales travel with the drains
+  assert property (drain_r.valid && owned && owner_fp |-> i_col_scale.valid && i_col_scale.col == col_r);
+`endif
+
+endmodule

@@ -1,0 +1,71 @@
+// Accumulator types
+
+package abx_acc_pkg;
+
+  import abx_cfg_pkg::*;
+  import abx_pkg::*;
+
+  // Tile buffer geometry
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned LINE_VALS = LINE_BYTES / 4;
+  localparam int unsigned ROW_LINES = PSUM_ROW_LINES;
+  localparam int unsigned LINE_IDX_W = (ROW_LINES > 1) ? $clog2(ROW_LINES) : 1;
+  localparam int unsigned COL_IDX_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1;
+  localparam int unsigned ENTRY_W = 33;
+
+  // Blocks of 32 K per pass in FP modes
+  localparam int unsigned MAX_BLOCKS = (K_STEP + 31) / 32;
+  localparam int unsigned BLOCK_W = $clog2(MAX_BLOCKS + 1);
+
+  // Drained values waiting for their partial sum, per lane
+  localparam int unsigned STASH_DEPTH = ARRAY_COLS;
+
+  // MX block records held until the last lane has drained the block
+  localparam int unsigned MX_DEPTH = 8;
+  localparam int unsigned MX_PTR_W = $clog2(MX_DEPTH);
+
+  // Cycles to wait for a late array parity report after the last drain
+  localparam int unsigned ERR_SETTLE = 16;
+
+  // FP block sums in units of 2^-18 (E4M3) and 2^-2 (MXFP4)
+  localparam int unsigned E4M3_UNIT = 18;
+  localparam int unsigned MXFP4_UNIT = 2;
+
+  // What a lane needs to know about the pass in a slot
+  typedef struct packed {
+    logic                  active;
+    logic [PASS_SEQ_W-1:0] seq;
+    logic                  is_fp;
+    logic                  mxfp4;
+    logic [BLOCK_W-1:0]    blocks;
+  } lane_slot_t;
+
+  // Column scale travelling down the lanes beside the drains
+  typedef struct packed {
+    logic                 valid;
+    logic [COL_IDX_W-1:0] col;
+    logic [7:0]           scale;
+    logic                 nan;
+  } col_scale_t;
+
+  // Row scale of one queued MX block for one lane
+  typedef struct packed {
+    logic                  valid;
+    logic [7:0]            scale;
+    logic                  nan;
+    logic [PASS_SEQ_W-1:0] seq;
+    logic                  pass_last;
+  } row_scale_t;
+
+  // Tile buffer entry: parity over the value, then the value
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  function automatic entry_t make_entry(logic [31:0] value);
+    return {^value, value};
+  endfunction
+
+  function automatic logic entry_bad(entry_t entry);
+    return ^entry;
+  endfunction
+
+endpackage
