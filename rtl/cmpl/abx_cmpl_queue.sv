@@ -91,6 +91,8 @@ module abx_cmpl_queue
   logic      [63:0]            part0_addr_r;
   logic      [63:0]            part1_addr_r;
   logic      [CNT_W-1:0]       run_len;
+  logic      [DEPTH-1:0][PTR_W-1:0] elem_rec;
+  logic      [64*DEPTH-1:0]    elem_data;
 
   // No-notify write
   logic                        nn_pend_r;
@@ -156,6 +158,14 @@ module abx_cmpl_queue
   assign step_res = rec_res_r[step_slot];
   assign fail_slot = rd_ptr_r;
 
+  // Used elements of the current part, in ring order
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      elem_rec[j] = rd_ptr_r + PTR_W'(unsigned'(j)) + (part_r ? PTR_W'(part0_n_r) : '0);
+      elem_data[64*j+:64] = {rec_res_r[elem_rec[j]].used_len, 16'd0, rec_head_r[elem_rec[j]]};
+    end
+  end
+
   // Build the completion write of the current step
   always_comb begin
     tag_t tag;
@@ -184,11 +194,7 @@ module abx_cmpl_queue
         tag.slot = 2'(part_r);
         comp_req.addr = part_r ? part1_addr_r : part0_addr_r;
         comp_req.nbytes = part_r ? 7'({batch_r - part0_n_r, 3'd0}) : 7'({part0_n_r, 3'd0});
-        for (int j = 0; j < DEPTH; j++) begin
-          logic [PTR_W-1:0] rec;
-          rec = rd_ptr_r + PTR_W'(unsigned'(j)) + (part_r ? PTR_W'(part0_n_r) : '0);
-          comp_req.data[64*j+:64] = {rec_res_r[rec].used_len, 16'd0, rec_head_r[rec]};
-        end
+        comp_req.data[64*DEPTH-1:0] = elem_data;
       end
       ST_IDX: begin
         comp_req_valid = 1'b1;

@@ -211,12 +211,14 @@ module abx_top
   logic                             cwr_valid;
   cw_rsp_t                          cwr;
 
-  // Scratchpad ports
+  // Scratchpad ports. The read engine only writes, so its response is unused.
   logic      [SP_PORTS-1:0]         sp_req_valid;
   logic      [SP_PORTS-1:0]         sp_req_ready;
   sp_req_t   [SP_PORTS-1:0]         sp_req;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [SP_PORTS-1:0]         sp_rsp_valid;
   sp_rsp_t   [SP_PORTS-1:0]         sp_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Build checks
   if (SPAD_USED_LINES > SPAD_LINES) begin : gen_spad_check
