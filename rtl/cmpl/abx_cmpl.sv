@@ -44,6 +44,7 @@ module abx_cmpl
   logic    [NUM_QUEUES-1:0] log_valid;
   q_err_t  [NUM_QUEUES-1:0] log_entry;
   logic    [NUM_QUEUES-1:0] log_take;
+  logic    [NUM_QUEUES-1:0] queue_idle;
 
   logic                     req_load;
   logic    [NUM_QUEUES-1:0] req_grant;
@@ -91,7 +92,7 @@ module abx_cmpl
       .o_done_valid (o_q_done_valid[q]),
       .o_done_count (o_q_done_count[q]),
       .o_used_idx   (o_q_used_idx[q]),
-      .o_idle       (o_q_idle[q]),
+      .o_idle       (queue_idle[q]),
       .o_log_valid  (log_valid[q]),
       .o_log        (log_entry[q]),
       .i_log_take   (log_take[q])
@@ -158,6 +159,11 @@ module abx_cmpl
     if (log_any) begin
       qerr_r <= log_entry[log_grant_idx];
     end
+  end
+
+  // A queue is idle only once its last log entry has left the output register
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_idle
+    assign o_q_idle[q] = queue_idle[q] && !(qerr_valid_r && qerr_r.qid == qid_t'(q));
   end
 
   assign o_qerr_valid = qerr_valid_r;

@@ -87,6 +87,7 @@ module abx_cmpl_queue
   logic      [OUT_W-1:0]       outstanding_r;
   logic                        ring_err_r;
   logic                        drop_r;
+  logic                        round_stop_r;
   logic      [15:0]            used_idx_r;
   logic      [63:0]            part0_addr_r;
   logic      [63:0]            part1_addr_r;
@@ -304,6 +305,7 @@ module abx_cmpl_queue
       outstanding_r <= '0;
       ring_err_r <= 1'b0;
       drop_r <= 1'b0;
+      round_stop_r <= 1'b0;
       used_idx_r <= '0;
       step_log_valid_r <= 1'b0;
     end else begin
@@ -342,6 +344,7 @@ module abx_cmpl_queue
             first_slot = used_idx_r & size_mask;
             room = {1'b0, size_mask} + 17'd1 - {1'b0, first_slot};
             batch_r <= run_len;
+            round_stop_r <= i_stop;
             part0_n_r <= (17'(run_len) > room) ? CNT_W'(room) : run_len;
             part0_addr_r <= i_cfg.used_addr + 64'd4 + {45'd0, first_slot, 3'd0};
             part1_addr_r <= i_cfg.used_addr + 64'd4;
@@ -380,7 +383,7 @@ module abx_cmpl_queue
         ST_WAIT: begin
           if (outstanding_r == '0 && !rsp_comp) begin
             state_r <= ring_err_r ? ST_FAILED : ST_IDX;
-            drop_r <= drop_r || (ring_err_r && i_stop);
+            drop_r <= drop_r || (ring_err_r && round_stop_r);
           end
         end
 
@@ -395,7 +398,7 @@ module abx_cmpl_queue
           if (rsp_idx) begin
             if (i_rsp.err) begin
               state_r <= ST_FAILED;
-              drop_r <= drop_r || i_stop;
+              drop_r <= drop_r || round_stop_r;
             end else begin
               used_idx_r <= used_idx_r + 16'(batch_r);
               popped = batch_r;
