@@ -1,33 +1,50 @@
 #!/usr/bin/env bash
-# Regression: runs every suite and sums their results
+# Regression: runs every suite of dv/suites.list and sums their results
 set -u
 out=${1:-build/test}
-mkdir -p "$out"
+jobs=${ABX_SUITE_JOBS:-3}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
+mkdir -p "$out"
 
 # Suites, each a command that ends with "N passed, N failed"
-suites=()
+names=()
+cmds=()
 while IFS= read -r line; do
-  case "$line" in ''|'#'*) continue ;; esac
-  suites+=("$line")
+  case "$line" in '' | '#'*) continue ;; esac
+  names+=("${line%% *}")
+  cmds+=("${line#* }")
 done < dv/suites.list
 
-total_pass=0
-total_fail=0
-for suite in "${suites[@]}"; do
-  name=${suite%% *}
-  cmd=${suite#* }
-  log="$out/$name.log"
-  echo "suite $name: running"
-  # The suite's build folder replaces {out}, or is appended
+# Run one suite; its build folder replaces {out}, or is appended
+run_suite() {
+  local name=$1 cmd=$2
   if [[ $cmd == *"{out}"* ]]; then
     cmd=${cmd//\{out\}/$out/$name}
   else
     cmd="$cmd $out/$name"
   fi
-  bash -c "$cmd" > "$log" 2>&1
-  rc=$?
+  bash -c "$cmd" > "$out/$name.log" 2>&1
+  echo $? > "$out/$name.rc"
+}
+
+# Start the suites a few at a time
+for i in "${!names[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  echo "suite ${names[$i]}: started"
+  rm -f "$out/${names[$i]}.rc"
+  run_suite "${names[$i]}" "${cmds[$i]}" &
+done
+wait
+
+# Sum the results in list order
+total_pass=0
+total_fail=0
+for name in "${names[@]}"; do
+  log="$out/$name.log"
+  rc=$(cat "$out/$name.rc" 2>/dev/null || echo 1)
   last=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   if [ -z "$last" ]; then
     echo "suite $name: FAIL (no result line, exit $rc, see $log)"
@@ -38,7 +55,7 @@ for suite in "${suites[@]}"; do
   p=${last%% passed*}
   f=${last#*, }
   f=${f%% failed}
-  grep -E '^(TEST|KNOWN|known)' "$log" | sed 's/^/  /'
+  grep -E '^(\[ *[0-9]+/[0-9]+\]|known failures)' "$log" | sed 's/^/  /'
   if [ "$rc" -ne 0 ] && [ "$f" -eq 0 ]; then
     echo "suite $name: FAIL (exit $rc with no failed test, see $log)"
     f=1

@@ -14,7 +14,7 @@ module abx_tb_top;
   always #1 clk = ~clk;
 
   // Memory side selects the DUT or the self-test manager
-  bit use_manager;
+  bit use_manager = 1'b0;
 
   // DUT manager port
   logic dut_awvalid, dut_awready;
@@ -293,10 +293,10 @@ module abx_tb_top;
   // Test environment
   string test_name = "";
   int unsigned seed = 1;
-  longint unsigned cycle;
+  longint unsigned cycle = 0;
   longint unsigned watchdog_limit = 2_000_000;
   longint unsigned progress_every = 100_000;
-  bit expect_protocol_errors;
+  bit expect_protocol_errors = 1'b0;
   abx_axil_drv axil;
   abx_model_hook model;
   abx_scoreboard scoreboard;
@@ -372,6 +372,11 @@ module abx_tb_top;
   `include "abx_tb_tests_csr.svh"
   `include "abx_tb_tests_job.svh"
   `include "abx_tb_tests_checks.svh"
+  `include "abx_tb_tests_util.svh"
+  `include "abx_tb_tests_gemm.svh"
+  `include "abx_tb_tests_ring.svh"
+  `include "abx_tb_tests_reset.svh"
+  `include "abx_tb_tests_fmt.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
@@ -406,6 +411,37 @@ module abx_tb_top;
       "top_ring_basic": test_top_ring_basic();
       "top_used_idx_wrap": test_top_used_idx_wrap();
       "tb_ring_checks": test_tb_ring_checks();
+      "top_int8_random": test_top_int8_random();
+      "top_int8_k1": test_top_int8_k1();
+      "top_int8_pass_32_cycles": test_top_int8_pass_32_cycles();
+      "top_int8_edge_padding": test_top_int8_edge_padding();
+      "top_int8_transpose": test_top_int8_transpose();
+      "top_int8_outputs": test_top_int8_outputs();
+      "top_d_multi_descriptor": test_top_d_multi_descriptor();
+      "top_int8_multi_super": test_top_int8_multi_super();
+      "top_ring_multi_queue": test_top_ring_multi_queue();
+      "top_ring_indirect_next": test_top_ring_indirect_next();
+      "top_ring_malformed": test_top_ring_malformed();
+      "top_ring_chain_loop": test_top_ring_chain_loop();
+      "top_ring_no_notify_race": test_top_ring_no_notify_race();
+      "top_disable_mid_job": test_top_disable_mid_job();
+      "top_enable_acts_as_doorbell": test_top_enable_acts_as_doorbell();
+      "top_ring_idx_wrap": test_top_ring_idx_wrap();
+      "top_error_log": test_top_error_log();
+      "top_operand_read_error": test_top_operand_read_error();
+      "top_dwrite_error": test_top_dwrite_error();
+      "top_needs_reset_isolation": test_top_needs_reset_isolation();
+      "top_queue_reset_mid_job": test_top_queue_reset_mid_job();
+      "top_queue_reset_tile_store": test_top_queue_reset_tile_store();
+      "top_doorbell_during_reset": test_top_doorbell_during_reset();
+      "top_reset_mid_traffic": test_top_reset_mid_traffic();
+      "top_reset_after_quiesce": test_top_reset_after_quiesce();
+      "top_reset_block_alone": test_top_reset_block_alone();
+      "top_access_first_cycle_after_reset": test_top_access_first_cycle_after_reset();
+      "top_budget_expiry": test_top_budget_expiry();
+      "top_fp_drain_spacing": test_top_fp_drain_spacing();
+      "top_four_bit_padding": test_top_four_bit_padding();
+      "top_fp_nan_propagation": test_top_fp_nan_propagation();
       default: abx_tb_report::error($sformatf("unknown test %s", test_name));
     endcase
   endtask

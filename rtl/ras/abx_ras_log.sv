@@ -1,0 +1,358 @@
+// Error log events
+
+module abx_ras_log
+  import abx_cfg_pkg::*;
+  import abx_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic     [   NUM_CTX-1:0]      i_alloc,
+    input  qid_t     [   NUM_CTX-1:0]      i_alloc_qid,
+    input  logic                           i_final_valid,
+    input  ctx_t                           i_final_ctx,
+    input  qid_t                           i_final_qid,
+    input  logic     [          15:0]      i_final_head,
+    input  status_e                        i_final_code,
+    input  logic     [          63:0]      i_final_addr,
+    input  logic                           i_ring_qerr_valid,
+    input  q_err_t                         i_ring_qerr,
+    input  logic                           i_cmpl_qerr_valid,
+    input  q_err_t                         i_cmpl_qerr,
+    input  logic                           i_rdma_stray,
+    input  logic                           i_wdma_stray,
+    input  logic     [NUM_QUEUES-1:0]      i_clear,
+    output logic                           o_log_valid,
+    input  logic                           i_log_ready,
+    output err_log_t                       o_log,
+    output logic                           o_cnt_stray,
+    output logic     [NUM_QUEUES-1:0][7:0] o_last_error,
+    output logic     [NUM_QUEUES-1:0]      o_drained
+);
+
+  // Job entries wait per queue in acceptance order, so that they reach the log in completion order
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned LIST_DEPTH = NUM_QUEUES * SLOTS;
+  localparam int unsigned RING_FAULT_DEPTH = (NUM_QUEUES > 2) ? NUM_QUEUES : 2;
+  localparam int unsigned CMPL_FAULT_DEPTH = 4;
+  localparam int unsigned STRAY_W = 16;
+  localparam int unsigned LOG_W = $bits(err_log_t);
+
+  typedef struct packed {
+    logic [15:0] head;
+    status_e     code;
+    logic [63:0] addr;
+  } job_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(job_entry_t);
+
+  // Slot bookkeeping
+  logic [NUM_QUEUES-1:0][SLOT_W:0] count_r;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] rd_ptr_r;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] wr_ptr_r;
+  logic [NUM_QUEUES-1:0][SLOTS-1:0] final_r;
+  logic [NUM_QUEUES-1:0][SLOTS-1:0] fail_r;
+  logic [NUM_CTX-1:0][SLOT_W-1:0] slot_of_ctx_r;
+
+  // Pick the allocated context, one a cycle
+  logic alloc_valid;
+  ctx_t alloc_ctx;
+  logic [NUM_CTX-1:0] unused_alloc_onehot;
+  qid_t alloc_qid;
+
+  abx_prio_enc #(
+      .N(NUM_CTX)
+  ) u_alloc_enc (
+      .i_req   (i_alloc),
+      .o_valid (alloc_valid),
+      .o_idx   (alloc_ctx),
+      .o_onehot(unused_alloc_onehot)
+  );
+
+  assign alloc_qid = i_alloc_qid[alloc_ctx];
+
+  // After a used-ring failure the completion unit logs the jobs left as not returned
+  logic [NUM_QUEUES-1:0] used_failed_r;
+
+  // Heads that are final: clean ones leave at once, failed ones queue for the log
+  logic [NUM_QUEUES-1:0] head_final;
+  logic [NUM_QUEUES-1:0] head_fail;
+  logic [NUM_QUEUES-1:0] quiet_pop;
+  logic [NUM_QUEUES-1:0] emit_req;
+  logic [NUM_QUEUES-1:0] emit_grant;
+  qid_t emit_qid;
+  logic emit_valid;
+  logic emit_go;
+  logic [NUM_QUEUES-1:0] pop;
+  logic job_valid_r;
+  qid_t job_qid_r;
+  logic job_take;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
+    assign head_final[q] = count_r[q] != '0 && final_r[q][rd_ptr_r[q]];
+    assign head_fail[q] = fail_r[q][rd_ptr_r[q]];
+    assign quiet_pop[q] = head_final[q] && (!head_fail[q] || used_failed_r[q]);
+    assign emit_req[q] = head_final[q] && head_fail[q] && !used_failed_r[q];
+    assign pop[q] = quiet_pop[q] || (emit_go && emit_grant[q]);
+  end
+
+  if (NUM_QUEUES > 1) begin : g_emit_arb
+    abx_rr_arb #(
+        .N(NUM_QUEUES)
+    ) u_emit_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (emit_req),
+        .i_accept   (emit_go),
+        .o_grant    (emit_grant),
+        .o_grant_idx(emit_qid),
+        .o_valid    (emit_valid)
+    );
+  end else begin : g_emit_one
+    assign emit_grant = emit_req;
+    assign emit_qid   = '0;
+    assign emit_valid = emit_req[0];
+  end
+
+  assign emit_go = emit_valid && (!job_valid_r || job_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
+      final_r <= '0;
+      fail_r <= '0;
+      slot_of_ctx_r <= '0;
+      job_valid_r <= 1'b0;
+      job_qid_r <= '0;
+      used_failed_r <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (i_clear[q]) begin
+          used_failed_r[q] <= 1'b0;
+        end else if (i_cmpl_qerr_valid && i_cmpl_qerr.qid == qid_t'(q) &&
+                     i_cmpl_qerr.code == LOG_RING_WRITE_ERROR) begin
+          used_failed_r[q] <= 1'b1;
+        end
+        count_r[q] <= count_r[q] + (SLOT_W + 1)'(alloc_valid && alloc_qid == qid_t'(q)) -
+            (SLOT_W + 1)'(pop[q]);
+        if (pop[q]) begin
+          rd_ptr_r[q] <= rd_ptr_r[q] + 1'b1;
+        end
+        if (alloc_valid && alloc_qid == qid_t'(q)) begin
+          wr_ptr_r[q] <= wr_ptr_r[q] + 1'b1;
+          final_r[q][wr_ptr_r[q]] <= 1'b0;
+        end
+      end
+      if (alloc_valid) begin
+        slot_of_ctx_r[alloc_ctx] <= wr_ptr_r[alloc_qid];
+      end
+      if (i_final_valid) begin
+        final_r[i_final_qid][slot_of_ctx_r[i_final_ctx]] <= 1'b1;
+        fail_r[i_final_qid][slot_of_ctx_r[i_final_ctx]]  <= i_final_code != ST_OK;
+      end
+      if (emit_go) begin
+        job_valid_r <= 1'b1;
+        job_qid_r   <= emit_qid;
+      end else if (job_take) begin
+        job_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Job entries, written at the final and read once their turn comes
+  job_entry_t write_entry;
+  logic [ENTRY_W-1:0] read_bits;
+  job_entry_t job_entry;
+
+  assign write_entry.head = i_final_head;
+  assign write_entry.code = i_final_code;
+  assign write_entry.addr = i_final_addr;
+
+  abx_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(LIST_DEPTH)
+  ) u_list (
+      .i_clk  (i_clk),
+      .i_we   (i_final_valid),
+      .i_waddr({i_final_qid, slot_of_ctx_r[i_final_ctx]}),
+      .i_wdata(write_entry),
+      .i_re   (emit_go),
+      .i_raddr({emit_qid, rd_ptr_r[emit_qid]}),
+      .o_rdata(read_bits)
+  );
+
+  assign job_entry = job_entry_t'(read_bits);
+
+  // Queue faults, held in arrival order per source
+  err_log_t ring_fault_in;
+  err_log_t cmpl_fault_in;
+  logic ring_fault_room;
+  logic cmpl_fault_room;
+  logic ring_fault_valid;
+  logic cmpl_fault_valid;
+  logic [LOG_W-1:0] ring_fault_bits;
+  logic [LOG_W-1:0] cmpl_fault_bits;
+  logic ring_fault_take;
+  logic cmpl_fault_take;
+  logic [$clog2(RING_FAULT_DEPTH+1)-1:0] unused_ring_count;
+  logic [$clog2(CMPL_FAULT_DEPTH+1)-1:0] unused_cmpl_count;
+
+  always_comb begin
+    ring_fault_in.qid  = i_ring_qerr.qid;
+    ring_fault_in.head = i_ring_qerr.head;
+    ring_fault_in.code = i_ring_qerr.code;
+    ring_fault_in.addr = i_ring_qerr.addr;
+    cmpl_fault_in.qid  = i_cmpl_qerr.qid;
+    cmpl_fault_in.head = i_cmpl_qerr.head;
+    cmpl_fault_in.code = i_cmpl_qerr.code;
+    cmpl_fault_in.addr = i_cmpl_qerr.addr;
+  end
+
+  // The ring raises one fault per queue until its reset, which waits for this FIFO
+  abx_fifo #(
+      .WIDTH(LOG_W),
+      .DEPTH(RING_FAULT_DEPTH)
+  ) u_ring_fault (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_ring_qerr_valid),
+      .o_ready(ring_fault_room),
+      .i_data (ring_fault_in),
+      .o_valid(ring_fault_valid),
+      .i_ready(ring_fault_take),
+      .o_data (ring_fault_bits),
+      .o_count(unused_ring_count)
+  );
+
+  // Completion events come at most one a cycle and leave first
+  abx_fifo #(
+      .WIDTH(LOG_W),
+      .DEPTH(CMPL_FAULT_DEPTH)
+  ) u_cmpl_fault (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cmpl_qerr_valid),
+      .o_ready(cmpl_fault_room),
+      .i_data (cmpl_fault_in),
+      .o_valid(cmpl_fault_valid),
+      .i_ready(cmpl_fault_take),
+      .o_data (cmpl_fault_bits),
+      .o_count(unused_cmpl_count)
+  );
+
+  // Stray responses, counted until their entries go out
+  logic [STRAY_W-1:0] stray_r_count_r;
+  logic [STRAY_W-1:0] stray_b_count_r;
+  logic stray_r_take;
+  logic stray_b_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stray_r_count_r <= '0;
+      stray_b_count_r <= '0;
+    end else begin
+      stray_r_count_r <= stray_r_count_r + STRAY_W'(i_rdma_stray) - STRAY_W'(stray_r_take);
+      stray_b_count_r <= stray_b_count_r + STRAY_W'(i_wdma_stray) - STRAY_W'(stray_b_take);
+    end
+  end
+
+  // Output register: completion events, ring faults, jobs, then strays
+  logic out_valid_r;
+  logic out_stray_r;
+  err_log_t out_r;
+  logic load;
+  logic faults;
+  err_log_t stray_entry;
+
+  assign load = !out_valid_r || i_log_ready;
+  assign faults = ring_fault_valid || cmpl_fault_valid;
+  assign cmpl_fault_take = load && cmpl_fault_valid;
+  assign ring_fault_take = load && !cmpl_fault_valid && ring_fault_valid;
+  assign job_take = load && !faults && job_valid_r;
+  assign stray_b_take = load && !faults && !job_valid_r && stray_b_count_r != '0;
+  assign stray_r_take = load && !faults && !job_valid_r && stray_b_count_r == '0 &&
+      stray_r_count_r != '0;
+
+  // The response ID is not reported with a stray, so HEAD carries only the channel bit
+  always_comb begin
+    stray_entry = '0;
+    stray_entry.code = LOG_STRAY_RESPONSE;
+    stray_entry.head = {11'd0, stray_b_take, 4'd0};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_stray_r <= 1'b0;
+      out_r <= '0;
+    end else if (load) begin
+      out_valid_r <= ring_fault_take || cmpl_fault_take || job_take || stray_b_take || stray_r_take;
+      out_stray_r <= stray_b_take || stray_r_take;
+      if (cmpl_fault_take) begin
+        out_r <= err_log_t'(cmpl_fault_bits);
+      end else if (ring_fault_take) begin
+        out_r <= err_log_t'(ring_fault_bits);
+      end else if (job_take) begin
+        out_r.qid  <= job_qid_r;
+        out_r.head <= job_entry.head;
+        out_r.code <= job_entry.code;
+        out_r.addr <= job_entry.addr;
+      end else begin
+        out_r <= stray_entry;
+      end
+    end
+  end
+
+  assign o_log_valid = out_valid_r;
+  assign o_log = out_r;
+  assign o_cnt_stray = out_valid_r && i_log_ready && out_stray_r;
+
+  // Latest logged code per queue
+  logic [NUM_QUEUES-1:0][7:0] last_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_error_r <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (i_clear[q]) begin
+          last_error_r[q] <= '0;
+        end else if (out_valid_r && i_log_ready && !out_stray_r && out_r.qid == qid_t'(q)) begin
+          last_error_r[q] <= out_r.code;
+        end
+      end
+    end
+  end
+
+  assign o_last_error = last_error_r;
+
+  // Nothing of the queue is waiting on its way to the log
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_drained
+    assign o_drained[q] = count_r[q] == '0 && !(job_valid_r && job_qid_r == qid_t'(q)) &&
+        !ring_fault_valid && !cmpl_fault_valid &&
+        !(out_valid_r && !out_stray_r && out_r.qid == qid_t'(q));
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // One acceptance a cycle, into a list with room
+  assert property ($onehot0(i_alloc));
+  assert property (alloc_valid |-> count_r[alloc_qid] < (SLOT_W + 1)'(SLOTS));
+  // A final always has its slot, not yet final
+  assert property (i_final_valid |-> count_r[i_final_qid] != '0 &&
+                   !final_r[i_final_qid][slot_of_ctx_r[i_final_ctx]]);
+  // Fault events always find room
+  assert property (i_ring_qerr_valid |-> ring_fault_room);
+  assert property (i_cmpl_qerr_valid |-> cmpl_fault_room);
+  assert property (!(stray_r_count_r == '1 && i_rdma_stray));
+  assert property (!(stray_b_count_r == '1 && i_wdma_stray));
+  // The output holds until taken
+  assert property (o_log_valid && !i_log_ready |=> o_log_valid && $stable(o_log));
+`endif
+
+endmodule : abx_ras_log
