@@ -23,8 +23,8 @@ the fix that the design now carries and the test or run that covers it.
      - i_rst_n is asserted with the interconnect's reset of both ports, or
        after quiesce has made the block idle. A response for no outstanding
        request is dropped and logged.
-     - planned: top_reset_mid_traffic, top_reset_after_quiesce,
-       top_access_first_cycle_after_reset
+     - top_reset_mid_traffic, top_reset_after_quiesce, top_reset_block_alone
+       and top_access_first_cycle_after_reset pass (small build)
    * - 2
      - Drains of one array row collide. MXFP4 ends a block every 16 cycles, a
        short last E4M3 block ends a few cycles after the previous one, and the
@@ -35,8 +35,8 @@ the fix that the design now carries and the test or run that covers it.
        passes get bubbles, a short last FP block is padded with zeros, MXFP4
        issues a K pair every other cycle, and the check column has its own
        drain path.
-     - planned: top_fp_drain_spacing (E4M3 and MXFP4, K = 1, 33, 40, 64 and
-       65,535), top_int8_pass_32_cycles
+     - top_int8_pass_32_cycles passes; top_fp_drain_spacing (E4M3 and MXFP4,
+       K = 1, 33, 40, 64) fails (known issue)
    * - 3
      - Two queues whose used rings fail hold four jobs each. Their contexts and
        the sequencer's load slot stay held until a reset, so the other queues
@@ -45,7 +45,8 @@ the fix that the design now carries and the test or run that covers it.
      - Entering needs-reset aborts every accepted job of the queue. A context
        is freed once its job is written or aborted and drained, and a return
        record per job waits for the used ring instead.
-     - planned: top_needs_reset_isolation
+     - top_needs_reset_isolation fails (known issue: the abort never
+       finishes); Murphi pipeline model passes
    * - 4
      - A queue reset right after a doorbell whose avail.idx read is slow
        reports done at once. After re-enable the stale avail.idx answers the
@@ -56,7 +57,8 @@ the fix that the design now carries and the test or run that covers it.
        entry until its response arrives, and reports done only with nothing
        outstanding. It leaves the queue disabled with its doorbell latch clear,
        and doorbells to a disabled or resetting queue are dropped.
-     - planned: top_queue_reset_stale_read, top_doorbell_during_reset
+     - top_doorbell_during_reset fails (known issue: used length 0);
+       top_queue_reset_stale_read not yet written; Murphi message model passes
    * - 5
      - A queue is disabled while one job computes and another walks, then
        given new ring addresses and re-enabled. The walking job fails and both
@@ -65,7 +67,7 @@ the fix that the design now carries and the test or run that covers it.
      - Ring addresses and size are locked until the queue is inactive. Clearing
        enable stops acceptance, and accepted jobs finish and return on the
        original ring.
-     - planned: top_disable_mid_job
+     - top_disable_mid_job fails (known issue: used length 0)
    * - 6
      - An MXFP4 job of 256 x 256 x 1024 with A not transposed needs one line
        per scale row, twice the scale region, so half the rows use wrong
@@ -73,22 +75,22 @@ the fix that the design now carries and the test or run that covers it.
      - high
      - The MX scale region is two 32 KiB halves, enough for one line per scale
        row in either orientation.
-     - planned: top_mxfp4_full_supertile (every transpose combination)
+     - not yet run: top_mxfp4_full_supertile (every transpose combination)
    * - 7
      - An E4M3 NaN element is decoded as a normal number in both the cell and
        the check column, so a finite wrong value is reported as success.
      - medium
      - The feeder detects NaN elements and NaN E8M0 scales, feeds zero into the
        array and flags the block, and the accumulator gives the canonical NaN.
-     - planned: top_fp_nan_propagation (NaN in A, in B and in a scale)
+     - top_fp_nan_propagation fails (known issue)
    * - 8
      - An INT4 job with K = 3 reads a non-zero padding nibble, and the cell and
        the check column both include it, so D is wrong and passes the check.
      - medium
      - The feeder zeroes every element at or beyond K, to the nibble, and every
        row beyond M and column beyond N, without reading the scratchpad.
-     - planned: top_four_bit_padding (INT4 and MXFP4, K = 1, 3 and 33, all
-       transposes, M and N edge tiles)
+     - top_int8_edge_padding passes; top_four_bit_padding (INT4 and MXFP4)
+       fails on MXFP4 (known issue)
    * - 9
      - Tile-buffer entries that passed the check wait unprotected until
        writeback or post, and a misrouted scratchpad address returns
@@ -98,7 +100,7 @@ the fix that the design now carries and the test or run that covers it.
      - Tile-buffer entries carry parity checked on every read, all lanes check
        their row sums once more before writeback, and the line address is
        folded into the SECDED check bits.
-     - planned: fault_campaign_integer
+     - not yet run: the fault-injection campaign is not built
    * - 10
      - A four-bit operand with K = 65,535 needs lda = 65,536, a full FP32 D does
        not fit one 4 GiB descriptor, and a 32-bit cycle budget is too short for
@@ -107,13 +109,14 @@ the fix that the design now carries and the test or run that covers it.
      - Leading dimensions are 32 bits, the format word is 16 bits, the budget
        counts units of 256 cycles, and D may span one to eight descriptors of
        whole rows.
-     - planned: top_command_field_limits, top_d_multi_descriptor
+     - top_d_multi_descriptor passes; top_command_field_limits not yet
+       written
    * - 11
      - The edge build has 32-byte lines, but the scratchpad was described with
        64-byte lines of eight codewords.
      - low
      - A line is one memory beat, with one codeword RAM per eight bytes.
-     - planned: lint_edge, elab_edge, top_suite_edge
+     - make lint, make elab and the top_edge suite of make test
    * - 12
      - A context freed by an aborted job of a faulted queue is given to another
        queue's job while the old return record still names it. A later reset
@@ -123,7 +126,8 @@ the fix that the design now carries and the test or run that covers it.
      - A freed context's result is latched in the return record and the
        context number is dropped. Completion writes are tagged with queue and
        record slot, and aborts match only contexts the queue owns.
-     - planned: top_context_reuse_after_needs_reset
+     - Murphi pipeline model (a 25-state counterexample without the fix);
+       top_context_reuse_after_needs_reset not yet written
    * - 13
      - Two jobs queued together where the second reads the first one's D as
        its A. The second job's loads run during the first job's compute, so it
@@ -132,7 +136,8 @@ the fix that the design now carries and the test or run that covers it.
      - A format-word bit orders a job's operand reads after every earlier D
        write of its queue. Without it the order is free, and the specification
        says so.
-     - planned: top_ordered_dependency
+     - not yet run: top_ordered_dependency (the sequencer's unit testbench
+       checks the ordered hold)
    * - 14
      - Dead operand reads of one queue, to memory that answers very late, sit
        on shared IDs in front of another queue's reads and fill the shared
@@ -140,7 +145,8 @@ the fix that the design now carries and the test or run that covers it.
      - high
      - Each queue has its own operand and D ID (NUM_QUEUES + q), and one queue
        can hold only a capped share of tracker entries and write credits.
-     - planned: top_dead_reads_isolation
+     - dv/unit/rdma/run.sh (one queue streams beside 32 dead reads of
+       another); top_dead_reads_isolation not yet written
    * - 15
      - A guest posts work while its queue is disabled, and its doorbell is
        dropped. After re-enable nothing makes the queue read avail.idx, so the
@@ -148,7 +154,7 @@ the fix that the design now carries and the test or run that covers it.
      - high
      - A successful enable acts as a doorbell, so the queue reads avail.idx
        and runs the normal clear-and-re-read sequence before it idles.
-     - planned: top_enable_acts_as_doorbell
+     - top_enable_acts_as_doorbell passes (small build); Murphi message model
    * - 16
      - An upset in a valid or pass-start tag in the row skew makes every cell
        of the row and the check column skip the same product, so the row is
@@ -157,7 +163,7 @@ the fix that the design now carries and the test or run that covers it.
      - Control tags carry parity from where they are made, checked every cycle
        (bubbles included) where the chains leave the array, and a mismatch
        marks the pass bad.
-     - planned: fault_campaign_control_tags
+     - not yet run: the fault-injection campaign is not built
    * - 17
      - The cycle budget had no defined start. Counted from dispatch, a job that
        waits for another queue's long pass is aborted, and counted from its
@@ -166,4 +172,5 @@ the fix that the design now carries and the test or run that covers it.
      - The count starts at the job's first operand request and pauses while
        the job is loaded and waits only for another job's passes to leave the
        array. The specification states the tolerance a testbench allows.
-     - planned: top_budget_shared_array, top_budget_stalled_load
+     - not yet run: top_budget_shared_array, top_budget_stalled_load;
+       top_budget_expiry fails (known issue)
