@@ -11,7 +11,8 @@ foreach line [split [read $flist] "\n"] {
   if {[string trim $line] ne ""} { lappend files [string trim $line] }
 }
 close $flist
-read_slang {*}$defs --top abx_top {*}$files
+# The feeder's transpose buffer unrolls past the frontend's default loop limit
+read_slang {*}$defs --unroll-limit=200000 --top abx_top {*}$files
 yosys hierarchy -check -top abx_top
 yosys proc
 
