@@ -104,6 +104,19 @@ Weaknesses found by review and unit tests
        abort of a walking context without a queue kill would let its read
        return after the context is reused. Today every such abort comes with
        a queue kill.
+   * - INT4 rate with a directly stored operand
+     - INT4 reaches a K pair every cycle only with A not transposed and B
+       transposed. In the other orientations each pair needs two lines on one
+       feeder port, so INT4 runs at the INT8 rate. A fix needs a four-bit panel
+       layout with K pairs interleaved by the read engine.
+   * - Feeder control state without parity
+     - About 1,500 feeder flops in the server build (pass table, request tags,
+       address counters) carry no parity. An upset there can read a wrong line
+       without detection, which counts against the fault-injection target.
+   * - Feeder port conflicts in INT8 with neither operand transposed
+     - Both feeder ports then need one line a cycle, and every bank conflict
+       between them becomes a bubble. Utilization at the top level depends on
+       how rarely they collide and is not measured yet.
    * - Unit testbenches not yet in the regression
      - abx_feed, abx_array, abx_csr and abx_ras have unit testbenches in
        progress that are not run by ``make test``. abx_cmpl has no unit
