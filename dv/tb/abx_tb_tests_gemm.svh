@@ -405,3 +405,43 @@ task automatic test_top_int8_multi_super();
   end
   finish_gemm(posted, 4_000_000);
 endtask
+
+// A job that reads the previous job's D as its A, with the ordered bit set
+task automatic test_top_ordered_dependency();
+  int unsigned posted = 0;
+  build_env();
+  dut_memory();
+  u_mem.cfg.stress(10);
+  rings[0].setup(32);
+  for (int round = 0; round < 3; round++) begin
+    abx_job first = gemm_job(
+        $sformatf(
+            "producer_%0d", round
+        ),
+        2 * abx_cfg_pkg::ARRAY_ROWS + 3,
+        40 + round,
+        50,
+        ABX_IN_INT8,
+        ABX_OUT_INT8
+    );
+    abx_job second = gemm_job(
+        $sformatf("consumer_%0d", round), first.cmd.m, 9 + round, first.cmd.n
+    );
+    first.cmd.scale_enable = 1;
+    make_vectors(first.cmd, 0);
+    first.cmd.ldd = first.cmd.n + round;
+    place_operands(first);
+    rings[0].build(first);
+    rings[0].post(first);
+
+    // The consumer's A is the producer's D, so the model predicts it from the producer's result
+    second.cmd.ordered = 1;
+    second.cmd.a_addr = first.d_addr[0];
+    second.cmd.lda = first.cmd.ldd;
+    rings[0].build(second);
+    rings[0].post(second);
+    rings[0].notify();
+    posted += 2;
+  end
+  finish_gemm(posted);
+endtask

@@ -190,7 +190,15 @@ task automatic test_top_needs_reset_isolation();
   for (int i = 1; i < 6; i++)
     post_and_ring(1, gemm_job($sformatf("neighbour_%0d", i), 9 + i, 7 + 2 * i, 30 + i));
   faulty.notify(1);
-  rings[1].drain(600_000);
+  rings[1].drain(150_000);
+  if (rings[1].pending.size() != 0) begin
+    abx_tb_report::error($sformatf(
+                         "queue 1 stalled while queue 0 is in needs-reset, %0d of 6 jobs back, %s",
+                         rings[1].completed,
+                         mem_state()
+                         ));
+    return;
+  end
   abx_tb_report::check(faulty.mem.read16(faulty.geom.used_idx_addr()) == 0,
                        "the faulty queue wrote used.idx");
 
@@ -757,8 +765,9 @@ task automatic test_top_budget_expiry();
     ring.notify(1);
     drain_returns(ring, 0, returned, 100_000, ABX_ST_BUDGET);
     if (ring.pending.size() != 0) begin
-      abx_tb_report::error($sformatf(
-                           "run %0d with budget %0d: the job did not return", run, budget[run]));
+      abx_tb_report::error(
+          $sformatf(
+          "run %0d with budget %0d: the job did not return, %s", run, budget[run], mem_state()));
       return;
     end
     wait_block_idle("budget run");
@@ -813,5 +822,88 @@ task automatic test_top_budget_expiry();
                            "spans %0d and %0d differ in identical runs", span[0], span[2]));
     end
   end
+  finish_rings(100_000);
+endtask
+
+// Queue reset while a slow avail.idx read is out: done only after it returns, and never reused
+task automatic test_top_queue_reset_stale_read();
+  abx_ring_drv ring;
+  abx_job returned[$];
+  abx_job job;
+  bit [31:0] value;
+  longint unsigned posted_at;
+  longint unsigned reset_at;
+  longint unsigned done_at;
+  bit seen = 0;
+  build_env();
+  dut_memory();
+  u_mem.cfg.set_fixed_latency(600);
+  ring = rings[0];
+  ring.setup(8);
+  wait_cycles(2000);
+
+  // A doorbell whose avail.idx read is slow, then the reset
+  job = gemm_job("stale_first", 5, 5, 5);
+  ring.build(job);
+  ring.post(job);
+  posted_at = cycle;
+  ring.notify(1);
+  while (!seen && cycle - posted_at < 5000) begin
+    foreach (u_mem.log.reads[i])
+    if (u_mem.log.reads[i].ar_cycle >= posted_at && u_mem.log.reads[i].id == 0 &&
+        u_mem.log.reads[i].first_byte() <= ring.geom.avail_idx_addr() &&
+        u_mem.log.reads[i].last_byte() >= ring.geom.avail_idx_addr() + 1)
+      seen = 1;
+    if (!seen) @(posedge clk);
+  end
+  abx_tb_report::check(seen, "no avail.idx read after the doorbell");
+  qwrite(0, ABX_Q_CTRL, ABX_Q_CTRL_RESET);
+  reset_at = cycle;
+  wait_qstatus(0, 32'h3F, 32'(ABX_Q_STATUS_RESET_DONE), "reset done", value, 50_000);
+  done_at = cycle;
+  if (!value[4]) return;
+  $display("[%0t] reset written at cycle %0d, done seen at %0d", $time, reset_at, done_at);
+
+  // Every read of the queue issued before the reset was answered before RESET_DONE
+  foreach (u_mem.log.reads[i]) begin
+    abx_axi_rlog read = u_mem.log.reads[i];
+    if (read.user == 0 && read.ar_cycle < reset_at && (!read.done || read.last_r_cycle > done_at))
+      abx_tb_report::error($sformatf(
+                           "read %h of cycle %0d answered at %0d, after RESET_DONE at %0d",
+                           read.addr,
+                           read.ar_cycle,
+                           read.last_r_cycle,
+                           done_at
+                           ));
+  end
+  void'(collect_returns(ring, 1, returned));
+  $display("[%0t] %0d jobs returned by the reset", $time, returned.size());
+
+  // Same rings, cleared as the specification asks, then enabled again
+  u_mem.cfg.read_latency_min = 1;
+  u_mem.cfg.read_latency_max = 40;
+  monitor.update();
+  ring.mem.write16(ring.geom.avail_idx_addr(), 0);
+  ring.mem.write16(ring.geom.used_flags_addr(), 0);
+  ring.mem.write16(ring.geom.used_idx_addr(), 0);
+  ring.avail_idx = 0;
+  ring.used_seen = 0;
+  ring.posted = 0;
+  ring.completed = 0;
+  ring.pending.delete();
+  foreach (ring.desc_busy[i]) ring.desc_busy[i] = 0;
+  ring.desc_free = ring.geom.size;
+  scoreboard.queue_setup(ring.geom);
+  monitor.queue_setup(ring.geom);
+  qwrite(0, ABX_Q_CTRL, ABX_Q_CTRL_ENABLE);
+  wait_cycles(3000);
+  abx_tb_report::check(
+      ring.mem.read16(ring.geom.used_idx_addr()) == 0, $sformatf(
+      "used.idx %0d after re-enabling an empty ring", ring.mem.read16(ring.geom.used_idx_addr())));
+  qread(0, ABX_Q_LAST_AVAIL, value);
+  abx_tb_report::check(value == 0, $sformatf("LAST_AVAIL %0d after re-enabling an empty ring", value
+                       ));
+  job = gemm_job("stale_second", 6, 7, 8);
+  post_and_ring(0, job);
   finish_rings(100_000);
 endtask

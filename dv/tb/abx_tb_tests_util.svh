@@ -41,9 +41,14 @@ task automatic wait_qstatus(int unsigned q, bit [31:0] mask, bit [31:0] want, st
     axil.read32(qaddr(q, ABX_Q_STATUS), value);
     if ((value & mask) == want) return;
     if (cycle - start > timeout) begin
-      abx_tb_report::error(
-          $sformatf("queue %0d: %s not reached after %0d cycles, STATUS %h", q, what, timeout, value
-          ));
+      abx_tb_report::error($sformatf(
+                           "queue %0d: %s not reached after %0d cycles, STATUS %h, %s",
+                           q,
+                           what,
+                           timeout,
+                           value,
+                           mem_state()
+                           ));
       return;
     end
     wait_cycles(4);

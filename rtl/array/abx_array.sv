@@ -109,32 +109,35 @@ module abx_array
     end
 
     // Check A data and control at the right edge
-    logic a_data_bad;
-    logic a_ctrl_bad;
+    logic            a_data_bad;
+    logic            a_ctrl_bad;
+    logic [SEQS-1:0] a_data_mask;
+    logic [SEQS-1:0] a_ctrl_mask;
 
-    assign a_data_bad = 1'b0;
+    assign a_data_bad = ^{a_edge[r].data, a_edge[r].parity};
     assign a_ctrl_bad = ^a_edge[r].ctrl;
-    assign check_mask_nxt[r] = (a_data_bad ? seq_mask(
-        a_edge[r].ctrl.pass_seq, 1'b0
-    ) : '0) | (a_ctrl_bad ? seq_mask(
-        a_edge[r].ctrl.pass_seq, 1'b1
-    ) : '0);
+    assign a_data_mask = a_data_bad ? seq_mask(a_edge[r].ctrl.pass_seq, 1'b0) : '0;
+    assign a_ctrl_mask = a_ctrl_bad ? seq_mask(a_edge[r].ctrl.pass_seq, 1'b1) : '0;
+    assign check_mask_nxt[r] = a_data_mask | a_ctrl_mask;
   end
 
   // Check B data at the bottom, charged to the pass in the bottom cell
   for (genvar c = 0; c < ARRAY_COLS; c++) begin : g_bottom
-    logic b_data_bad;
+    logic                  b_data_bad;
+    logic [PASS_SEQ_W-1:0] b_seq;
 
     assign b_data_bad = ^{b_link[ARRAY_ROWS][c].data, b_link[ARRAY_ROWS][c].parity};
-    assign check_mask_nxt[ARRAY_ROWS+c] = b_data_bad ? seq_mask(
-        a_link[ARRAY_ROWS-1][c+1].ctrl.pass_seq, 1'b0
-    ) : '0;
+    assign b_seq = a_link[ARRAY_ROWS-1][c+1].ctrl.pass_seq;
+    assign check_mask_nxt[ARRAY_ROWS+c] = b_data_bad ? seq_mask(b_seq, 1'b0) : '0;
   end
 
   // Check the B row sums at the bottom of the check column
-  assign check_mask_nxt[CHECKS-1] = (^bsum_link[ARRAY_ROWS]) ? seq_mask(
-      a_edge[ARRAY_ROWS-1].ctrl.pass_seq, 1'b0
-  ) : '0;
+  logic                  bsum_bad;
+  logic [PASS_SEQ_W-1:0] bsum_seq;
+
+  assign bsum_bad = ^bsum_link[ARRAY_ROWS];
+  assign bsum_seq = a_edge[ARRAY_ROWS-1].ctrl.pass_seq;
+  assign check_mask_nxt[CHECKS-1] = bsum_bad ? seq_mask(bsum_seq, 1'b0) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

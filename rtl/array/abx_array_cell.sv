@@ -37,6 +37,10 @@ module abx_array_cell
   // Integer products
   logic signed [          15:0] product_int8;
   logic signed [           8:0] product_int4;
+  logic signed [           3:0] a_lo;
+  logic signed [           3:0] a_hi;
+  logic signed [           3:0] b_lo;
+  logic signed [           3:0] b_hi;
   logic        [    TERM_W-1:0] term_fp;
   logic                         negate_fp;
 
@@ -56,15 +60,11 @@ module abx_array_cell
 
   // Multiply integer lanes
   assign product_int8 = $signed(a_r.data) * $signed(b_r.data);
-  assign product_int4 = $signed(
-      a_r.data[3:0]
-  ) * $signed(
-      b_r.data[3:0]
-  ) + $signed(
-      a_r.data[7:4]
-  ) * $signed(
-      b_r.data[7:4]
-  );
+  assign a_lo = a_r.data[3:0];
+  assign a_hi = a_r.data[7:4];
+  assign b_lo = b_r.data[3:0];
+  assign b_hi = b_r.data[7:4];
+  assign product_int4 = a_lo * b_lo + a_hi * b_hi;
 
   // Multiply FP lanes
   if (FP_ENABLE) begin : g_fp

@@ -251,6 +251,7 @@ module abx_ras
       .i_rdma_stray     (i_rdma_stray),
       .i_wdma_stray     (i_wdma_stray),
       .i_clear          (o_q_clear),
+      .i_release_held   (o_q_stop & i_q_cmpl_idle),
       .o_log_valid      (o_log_valid),
       .i_log_ready      (i_log_ready),
       .o_log            (o_log),

@@ -42,22 +42,22 @@ module abx_ras_ctx
   logic [7:0] retries_r;
   logic [SUB_W-1:0] sub_r;
   logic [31:0] units_r;
+  logic budget_hit_r;
 
   logic open_job;
   logic counting;
-  logic budget_hit;
   logic fail_now;
   status_e fail_code;
   logic [7:0] fail_detail;
   logic [63:0] fail_addr;
 
   // A context is new in its first busy cycle, and the record is cleared at release
-  assign o_alloc = i_busy && !live_r;
+  assign o_alloc  = i_busy && !live_r;
   assign open_job = i_busy && !selected_r;
 
-  // Count the budget in units of 256 cycles while the job runs
+  // Count the budget in units of 256 cycles while the job runs. The compare is registered,
+  // which is safe because the unit count then waits 255 cycles before it could move again.
   assign counting = open_job && i_run && !failed_r && !stored_r;
-  assign budget_hit = i_budget != '0 && units_r == i_budget;
 
   // Record the first failure: a unit's error, the budget, then a queue abort
   always_comb begin
@@ -71,7 +71,7 @@ module abx_ras_ctx
         fail_code = i_err_code;
         fail_detail = i_err_detail;
         fail_addr = i_err_addr;
-      end else if (budget_hit && !stored_r) begin
+      end else if (budget_hit_r && !stored_r) begin
         fail_now  = 1'b1;
         fail_code = ST_BUDGET;
       end else if (i_queue_abort && !stored_r) begin
@@ -105,6 +105,7 @@ module abx_ras_ctx
       retries_r <= '0;
       sub_r <= '0;
       units_r <= '0;
+      budget_hit_r <= 1'b0;
     end else if (i_release) begin
       live_r <= 1'b0;
       failed_r <= 1'b0;
@@ -117,6 +118,7 @@ module abx_ras_ctx
       retries_r <= '0;
       sub_r <= '0;
       units_r <= '0;
+      budget_hit_r <= 1'b0;
     end else begin
       if (i_busy) begin
         live_r <= 1'b1;
@@ -139,7 +141,8 @@ module abx_ras_ctx
       end
 
       // Stop at the budget, so cycles used then equals it
-      if (counting && !budget_hit) begin
+      budget_hit_r <= i_budget != '0 && units_r == i_budget;
+      if (counting && !budget_hit_r) begin
         sub_r <= sub_r + 1'b1;
         if (sub_r == '1) begin
           units_r <= units_r + 1'b1;
@@ -170,7 +173,10 @@ module abx_ras_ctx
   assert property (selected_r |-> i_all_idle);
   assert property (i_select |-> o_ready);
   // The watchdog stops at the budget
-  assert property (budget_hit && !i_release |=> $stable(units_r));
+  assert property (budget_hit_r && !i_release |=> $stable(units_r));
+  assert property (i_budget != '0 && units_r == i_budget && !i_release |=> units_r == $past(
+      units_r
+  ));
 `endif
 
 endmodule : abx_ras_ctx

@@ -21,6 +21,7 @@ module abx_ras_log
     input  logic                           i_rdma_stray,
     input  logic                           i_wdma_stray,
     input  logic     [NUM_QUEUES-1:0]      i_clear,
+    input  logic     [NUM_QUEUES-1:0]      i_release_held,
     output logic                           o_log_valid,
     input  logic                           i_log_ready,
     output err_log_t                       o_log,
@@ -39,7 +40,6 @@ module abx_ras_log
   localparam int unsigned LOG_W = $bits(err_log_t);
 
   typedef struct packed {
-    logic [15:0] head;
     status_e     code;
     logic [63:0] addr;
   } job_entry_t;
@@ -52,6 +52,7 @@ module abx_ras_log
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] wr_ptr_r;
   logic [NUM_QUEUES-1:0][SLOTS-1:0] final_r;
   logic [NUM_QUEUES-1:0][SLOTS-1:0] fail_r;
+  logic [NUM_QUEUES-1:0][SLOTS-1:0][15:0] head_r;
   logic [NUM_CTX-1:0][SLOT_W-1:0] slot_of_ctx_r;
 
   // Pick the allocated context, one a cycle
@@ -71,8 +72,13 @@ module abx_ras_log
 
   assign alloc_qid = i_alloc_qid[alloc_ctx];
 
-  // After a used-ring failure the completion unit logs the jobs left as not returned
+  // After a used-ring failure the completion unit holds its records until the queue reset
+  // retries them, and logs each one it then drops as not returned. Failed entries wait
+  // here meanwhile: one named by a not-returned event is dropped, and the rest are logged
+  // once the reset has emptied the completion unit.
   logic [NUM_QUEUES-1:0] used_failed_r;
+  logic [NUM_QUEUES-1:0] held;
+  logic [NUM_QUEUES-1:0] not_returned;
 
   // Heads that are final: clean ones leave at once, failed ones queue for the log
   logic [NUM_QUEUES-1:0] head_final;
@@ -86,13 +92,17 @@ module abx_ras_log
   logic [NUM_QUEUES-1:0] pop;
   logic job_valid_r;
   qid_t job_qid_r;
+  logic [15:0] job_head_r;
   logic job_take;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
+    assign held[q] = used_failed_r[q] && !i_release_held[q];
     assign head_final[q] = count_r[q] != '0 && final_r[q][rd_ptr_r[q]];
     assign head_fail[q] = fail_r[q][rd_ptr_r[q]];
-    assign quiet_pop[q] = head_final[q] && (!head_fail[q] || used_failed_r[q]);
-    assign emit_req[q] = head_final[q] && head_fail[q] && !used_failed_r[q];
+    assign not_returned[q] = i_cmpl_qerr_valid && i_cmpl_qerr.qid == qid_t'(q) &&
+        i_cmpl_qerr.code == LOG_NOT_RETURNED && i_cmpl_qerr.head == head_r[q][rd_ptr_r[q]];
+    assign quiet_pop[q] = head_final[q] && (!head_fail[q] || not_returned[q]);
+    assign emit_req[q] = head_final[q] && head_fail[q] && !not_returned[q] && !held[q];
     assign pop[q] = quiet_pop[q] || (emit_go && emit_grant[q]);
   end
 
@@ -126,7 +136,9 @@ module abx_ras_log
       slot_of_ctx_r <= '0;
       job_valid_r <= 1'b0;
       job_qid_r <= '0;
+      job_head_r <= '0;
       used_failed_r <= '0;
+      head_r <= '0;
     end else begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         if (i_clear[q]) begin
@@ -151,10 +163,12 @@ module abx_ras_log
       if (i_final_valid) begin
         final_r[i_final_qid][slot_of_ctx_r[i_final_ctx]] <= 1'b1;
         fail_r[i_final_qid][slot_of_ctx_r[i_final_ctx]]  <= i_final_code != ST_OK;
+        head_r[i_final_qid][slot_of_ctx_r[i_final_ctx]]  <= i_final_head;
       end
       if (emit_go) begin
         job_valid_r <= 1'b1;
         job_qid_r   <= emit_qid;
+        job_head_r  <= head_r[emit_qid][rd_ptr_r[emit_qid]];
       end else if (job_take) begin
         job_valid_r <= 1'b0;
       end
@@ -166,7 +180,6 @@ module abx_ras_log
   logic [ENTRY_W-1:0] read_bits;
   job_entry_t job_entry;
 
-  assign write_entry.head = i_final_head;
   assign write_entry.code = i_final_code;
   assign write_entry.addr = i_final_addr;
 
@@ -296,7 +309,7 @@ module abx_ras_log
         out_r <= err_log_t'(ring_fault_bits);
       end else if (job_take) begin
         out_r.qid  <= job_qid_r;
-        out_r.head <= job_entry.head;
+        out_r.head <= job_head_r;
         out_r.code <= job_entry.code;
         out_r.addr <= job_entry.addr;
       end else begin

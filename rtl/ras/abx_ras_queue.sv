@@ -124,9 +124,10 @@ module abx_ras_queue
   end
 
   assign o_locked = state_r != LS_OFF;
-  assign o_stop = state_r == LS_FAULT || state_r == LS_RESET;
-  assign o_kill = o_stop;
-  assign o_abort = o_stop;
+  // Stop marks a queue reset; a faulted queue has its reads killed and jobs aborted only
+  assign o_stop = state_r == LS_RESET;
+  assign o_kill = state_r == LS_FAULT || state_r == LS_RESET;
+  assign o_abort = o_kill;
   assign o_accept_en = accept_en_r;
 
 `ifndef SYNTHESIS
@@ -137,8 +138,8 @@ module abx_ras_queue
   // Reset done only from a drained reset, into a disabled queue
   assert property (o_clear |-> state_r == LS_OFF && reset_done_r);
   assert property (reset_done_r |-> state_r != LS_RESET);
-  // Nothing is accepted while stopped, and only while the enable is seen
-  assert property (o_stop |-> !o_accept_en);
+  // Nothing is accepted while stopped or faulted, and only while the enable is seen
+  assert property (o_kill |-> !o_accept_en);
   assert property (o_accept_en |-> enable_r);
   // The ring registers stay locked until the queue is off
   assert property (state_r != LS_OFF |-> o_locked);
