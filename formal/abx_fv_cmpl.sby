@@ -1,0 +1,41 @@
+# Completion ordering of the used-ring writer, small build, four queues
+[tasks]
+prove
+pdr
+joint
+bmc
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+pdr: mode prove
+joint: mode prove
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: smtbmc yices
+pdr: abc pdr
+joint: abc pdr
+bmc: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+~joint: read_slang --no-proc -D ABX_BUILD_SMALL -D SYNTHESIS -D FORMAL --top abx_fv_cmpl abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_fifo.sv abx_cmpl_queue.sv abx_cmpl.sv abx_fv_pkg.sv abx_fv_cmpl.sv
+joint: read_slang --no-proc -D ABX_FV_JOINT -D ABX_BUILD_SMALL -D SYNTHESIS -D FORMAL --top abx_fv_cmpl abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_fifo.sv abx_cmpl_queue.sv abx_cmpl.sv abx_fv_pkg.sv abx_fv_cmpl.sv
+proc -norom
+prep -top abx_fv_cmpl
+
+[files]
+rtl/pkg/abx_cfg_pkg.sv
+rtl/pkg/abx_pkg.sv
+rtl/lib/abx_prio_enc.sv
+rtl/lib/abx_rr_arb.sv
+rtl/lib/abx_fifo.sv
+rtl/cmpl/abx_cmpl_queue.sv
+rtl/cmpl/abx_cmpl.sv
+formal/abx_fv_pkg.sv
+formal/abx_fv_cmpl.sv

@@ -1,0 +1,7 @@
++define+ABX_BUILD_SMALL
+rtl/pkg/abx_cfg_pkg.sv
+rtl/pkg/abx_pkg.sv
+rtl/lib/abx_fifo.sv
+rtl/cmpl/abx_cmpl_queue.sv
+formal/abx_fv_pkg.sv
+formal/abx_fv_cmpl_queue.sv

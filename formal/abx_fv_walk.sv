@@ -1,0 +1,580 @@
+// Chain walker progress harness
+
+module abx_fv_walk
+  import abx_cfg_pkg::*;
+  import abx_pkg::*;
+  import abx_fv_pkg::*;
+#(
+  // The read port stalls at most STALL_MAX cycles in a row
+  parameter int unsigned STALL_MAX = 1,
+  // A read is answered at most RSP_MAX cycles after its handshake
+  parameter int unsigned RSP_MAX = 3
+) (
+  input logic         i_clk,
+  input logic         i_rst_n,
+  input walk_choice_t i_choice
+);
+
+  localparam int unsigned NQ = NUM_QUEUES;
+  localparam int unsigned NC = NUM_CTX;
+  localparam int unsigned REQS = NC + 1;
+  localparam int unsigned BLOCK_W = AXI_ADDR_W - 6;
+  localparam int unsigned INDEX_W = $clog2(MAX_DBUFS);
+
+  // Phase bounds, in cycles
+  localparam int unsigned GRANT_MAX = 2 * (STALL_MAX + 1) * REQS;
+  localparam int unsigned READ_MAX = GRANT_MAX + RSP_MAX + 4;
+  localparam int unsigned READS_MAX = 2 * MAX_CHAIN + 2;
+  localparam int unsigned DBUF_CYCLES = 20;
+  localparam int unsigned ROWS_JOB_MAX = MAX_DBUFS * DBUF_CYCLES + 2;
+  localparam int unsigned ROWS_OTHERS = NC - 1;
+  localparam int unsigned FAIL_MAX = NC + 2;
+  localparam int unsigned HOLD_MAX = 3;
+  localparam int unsigned WALK_MAX = READS_MAX * READ_MAX +
+      (ROWS_OTHERS + 2) * (ROWS_JOB_MAX + 1) + FAIL_MAX + HOLD_MAX;
+  localparam int unsigned AGE_W = $clog2(WALK_MAX + 2);
+
+  walk_choice_t ch;
+  assign ch = i_choice;
+
+  // Queue configuration, taken in reset: 16-byte aligned tables
+  q_cfg_t [NQ-1:0] q_cfg_r;
+  logic [NQ-1:0][16:0] qsize;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NQ; q++) begin
+        q_cfg_r[q] <= '0;
+        q_cfg_r[q].desc_addr <= {ch.desc_base[q], 4'h0};
+        q_cfg_r[q].size_log2 <= ch.size_log2[q];
+        q_cfg_r[q].enable <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      qsize[q] = 17'd1 << q_cfg_r[q].size_log2;
+    end
+  end
+
+  // Environment state
+  logic [NQ-1:0]  stop_r;
+  logic [NQ-1:0]  fault_r;
+  logic [NC-1:0]  abort_r;
+
+  // Walker and row counter, wired as in abx_ring
+  logic                                  alloc_valid;
+  ctx_t                                  alloc_ctx;
+  qid_t                                  alloc_qid;
+  logic [15:0]                           alloc_head;
+  logic [63:0]                           alloc_head_addr;
+  logic                                  alloc_head_bad;
+  logic [NC-1:0]                         walk_rd_req;
+  logic [NC-1:0][BLOCK_W-1:0]            walk_rd_block;
+  logic [NC-1:0]                         walk_rd_grant;
+  logic                                  walk_rsp_valid;
+  ring_rd_rsp_t                          rsp_r;
+  logic [NC-1:0]                         rows_req;
+  logic [NC-1:0][MAX_DBUFS-1:0][31:0]    dbuf_len;
+  logic                                  rows_wr_valid;
+  ctx_t                                  rows_wr_ctx;
+  logic [INDEX_W-1:0]                    rows_wr_index;
+  logic [15:0]                           rows_wr_first;
+  logic                                  rows_done_valid;
+  ctx_t                                  rows_done_ctx;
+  logic                                  rows_done_ok;
+  logic                                  rows_busy;
+  ctx_t                                  rows_busy_ctx;
+  job_t [NC-1:0]                         job;
+  logic [NC-1:0]                         ctx_busy;
+  logic [NC-1:0]                         ctx_ready;
+  logic [NC-1:0]                         ctx_failed;
+  logic [NC-1:0]                         ctx_active;
+  logic [NC-1:0]                         ctx_idle;
+  logic [NC-1:0]                         ctx_release;
+  logic                                  walk_fail_valid;
+  job_err_t                              walk_fail;
+  logic                                  qerr_valid;
+  q_err_t                                qerr;
+
+  abx_ring_walk u_walk (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_q_cfg          (q_cfg_r),
+    .i_q_stop         (stop_r),
+    .i_q_fault        (fault_r),
+    .i_alloc_valid    (alloc_valid),
+    .i_alloc_ctx      (alloc_ctx),
+    .i_alloc_qid      (alloc_qid),
+    .i_alloc_head     (alloc_head),
+    .i_alloc_head_addr(alloc_head_addr),
+    .i_alloc_head_bad (alloc_head_bad),
+    .o_rd_req         (walk_rd_req),
+    .o_rd_block       (walk_rd_block),
+    .i_rd_grant       (walk_rd_grant),
+    .i_rsp_valid      (walk_rsp_valid),
+    .i_rsp            (rsp_r),
+    .o_rows_req       (rows_req),
+    .o_dbuf_len       (dbuf_len),
+    .i_rows_wr_valid  (rows_wr_valid),
+    .i_rows_wr_ctx    (rows_wr_ctx),
+    .i_rows_wr_index  (rows_wr_index),
+    .i_rows_wr_first  (rows_wr_first),
+    .i_rows_done_valid(rows_done_valid),
+    .i_rows_done_ctx  (rows_done_ctx),
+    .i_rows_done_ok   (rows_done_ok),
+    .i_rows_busy      (rows_busy),
+    .i_rows_busy_ctx  (rows_busy_ctx),
+    .o_job            (job),
+    .o_ctx_busy       (ctx_busy),
+    .o_ctx_ready      (ctx_ready),
+    .o_ctx_failed     (ctx_failed),
+    .o_ctx_active     (ctx_active),
+    .o_ctx_idle       (ctx_idle),
+    .i_ctx_abort      (abort_r),
+    .i_ctx_release    (ctx_release),
+    .o_walk_fail_valid(walk_fail_valid),
+    .o_walk_fail      (walk_fail),
+    .o_qerr_valid     (qerr_valid),
+    .o_qerr           (qerr)
+  );
+
+  abx_ring_rows u_rows (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_req       (rows_req),
+    .i_job       (job),
+    .i_dbuf_len  (dbuf_len),
+    .i_ctx_abort (abort_r),
+    .o_wr_valid  (rows_wr_valid),
+    .o_wr_ctx    (rows_wr_ctx),
+    .o_wr_index  (rows_wr_index),
+    .o_wr_first  (rows_wr_first),
+    .o_done_valid(rows_done_valid),
+    .o_done_ctx  (rows_done_ctx),
+    .o_done_ok   (rows_done_ok),
+    .o_busy      (rows_busy),
+    .o_busy_ctx  (rows_busy_ctx)
+  );
+
+  // Accept an entry into a free context of a running queue
+  logic [16:0] head_low;
+
+  assign alloc_valid = (&ch.alloc_go) && !ctx_busy[ch.alloc_ctx] && !stop_r[ch.alloc_qid] &&
+      !fault_r[ch.alloc_qid];
+  assign alloc_ctx = ch.alloc_ctx;
+  assign alloc_qid = ch.alloc_qid;
+  assign alloc_head = ch.alloc_head;
+  assign head_low = {1'b0, q_cfg_r[ch.alloc_qid].desc_addr[19:4]} + {1'b0, ch.alloc_head};
+  assign alloc_head_addr = {q_cfg_r[ch.alloc_qid].desc_addr[63:20] + 44'(head_low[16]),
+                            head_low[15:0], q_cfg_r[ch.alloc_qid].desc_addr[3:0]};
+  assign alloc_head_bad = {1'b0, ch.alloc_head} >= qsize[ch.alloc_qid];
+
+  // Ring read port: the contexts and the poller, round robin, as in abx_ring
+  logic [REQS-1:0]         rd_grant;
+  logic [$clog2(REQS)-1:0] rd_grant_idx;
+  logic                    rd_grant_valid;
+  logic                    rd_load;
+  logic                    rd_ready;
+  logic                    out_valid_r;
+  logic                    out_poll_r;
+  ctx_t                    out_ctx_r;
+  logic [1:0]              stall_r;
+
+  abx_rr_arb #(
+    .N(REQS)
+  ) u_rd_arb (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_req      ({ch.poll_req, walk_rd_req}),
+    .i_accept   (rd_load),
+    .o_grant    (rd_grant),
+    .o_grant_idx(rd_grant_idx),
+    .o_valid    (rd_grant_valid)
+  );
+
+  assign rd_ready = ch.rd_ready || stall_r == 2'(STALL_MAX);
+  assign rd_load = !out_valid_r || rd_ready;
+  assign walk_rd_grant = rd_load ? rd_grant[NC-1:0] : '0;
+
+  // Responses: a due read first, else any outstanding one, else a poller response
+  logic [NC-1:0]      ost_r;
+  logic [NC-1:0][2:0] oage_r;
+  logic [NC-1:0]      due;
+  logic               issue;
+  logic               rsp_valid;
+  logic               rsp_is_poll;
+  ctx_t               rsp_ctx;
+  logic [NC-1:0]      dead;
+  logic [NC-1:0]      drop;
+
+  assign issue = out_valid_r && rd_ready;
+
+  // Response data: any bytes, or a block shaped like a plausible chain so that random
+  // runs reach the row counter
+  logic [511:0] rsp_data;
+
+  always_comb begin
+    logic [1:0] kind;
+    logic [3:0] pos;
+    qid_t q;
+    desc_t desc;
+    cmd_t cmd;
+    kind = u_walk.kind_r[rsp_ctx];
+    pos = u_walk.pos_r[rsp_ctx];
+    q = job[rsp_ctx].qid;
+    rsp_data = ch.rsp_data;
+    if (ch.rsp_shape != '0) begin
+      if (kind == 2'd2) begin
+        cmd = cmd_t'(ch.rsp_data);
+        cmd.m = {12'd0, ch.rsp_data[3:0]} + 16'd1;
+        cmd.n = {12'd0, ch.rsp_data[7:4]} + 16'd1;
+        cmd.k = {12'd0, ch.rsp_data[11:8]} + 16'd1;
+        cmd.fmt = '0;
+        cmd.lda = 32'd64;
+        cmd.ldb = 32'd64;
+        cmd.ldd = {26'd0, ch.rsp_data[17:12]} + 32'd16;
+        rsp_data = 512'(cmd);
+      end else begin
+        desc = desc_t'(ch.rsp_data[127:0]);
+        desc.next = desc.next & 16'(qsize[q] - 17'd1);
+        desc.flags = '0;
+        if (kind == 2'd1 || (kind == 2'd0 && pos != 4'd0 && u_walk.indirect_r[rsp_ctx])) begin
+          desc.flags = desc.flags | DESC_F_WRITE;
+        end
+        if (kind == 2'd0 && !u_walk.indirect_r[rsp_ctx]) begin
+          desc.flags = '0;
+          desc.len = 32'd64;
+          desc.addr[5:0] = '0;
+        end
+        if (ch.rsp_shape == 2'd3 || ch.rsp_data[127]) begin
+          desc.flags = desc.flags | DESC_F_NEXT;
+        end
+        if (kind != 2'd0) begin
+          desc.len = {20'd0, ch.rsp_data[43:32]} + 32'd16;
+        end
+        for (int w = 0; w < 4; w++) begin
+          rsp_data[128*w+:128] = desc;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      due[c] = ost_r[c] && oage_r[c] == 3'(RSP_MAX);
+      dead[c] = abort_r[c] || stop_r[job[c].qid] || fault_r[job[c].qid];
+    end
+    rsp_valid = 1'b0;
+    rsp_is_poll = 1'b0;
+    rsp_ctx = ch.rsp_ctx;
+    if (ch.rsp_go && ost_r[ch.rsp_ctx]) begin
+      rsp_valid = 1'b1;
+    end else if (ch.rsp_poll) begin
+      rsp_valid = 1'b1;
+      rsp_is_poll = 1'b1;
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (due[c]) begin
+        rsp_valid = 1'b1;
+        rsp_is_poll = 1'b0;
+        rsp_ctx = ctx_t'(c);
+      end
+    end
+    // A dead read may also vanish without a response
+    drop = '0;
+    for (int c = 0; c < NC; c++) begin
+      drop[c] = ch.drop_go && ost_r[c] && dead[c] && !(rsp_valid && !rsp_is_poll &&
+                                                       rsp_ctx == ctx_t'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_poll_r <= 1'b0;
+      out_ctx_r <= '0;
+      stall_r <= '0;
+      ost_r <= '0;
+      oage_r <= '0;
+      rsp_r <= '0;
+      walk_rsp_valid <= 1'b0;
+    end else begin
+      if (rd_load) begin
+        out_valid_r <= rd_grant_valid;
+        out_poll_r <= rd_grant[NC];
+        out_ctx_r <= ctx_t'(rd_grant_idx);
+      end
+      stall_r <= (out_valid_r && !rd_ready) ? stall_r + 2'd1 : '0;
+      for (int c = 0; c < NC; c++) begin
+        if (ost_r[c]) begin
+          oage_r[c] <= oage_r[c] + 3'd1;
+        end
+        if ((rsp_valid && !rsp_is_poll && rsp_ctx == ctx_t'(c)) || drop[c]) begin
+          ost_r[c] <= 1'b0;
+        end
+      end
+      if (issue && !out_poll_r) begin
+        ost_r[out_ctx_r] <= 1'b1;
+        oage_r[out_ctx_r] <= 3'd1;
+      end
+
+      // The response register of abx_ring
+      walk_rsp_valid <= rsp_valid && !rsp_is_poll;
+      rsp_r.tag <= {rsp_is_poll, rsp_ctx};
+      rsp_r.err <= &ch.rsp_err;
+      rsp_r.data <= rsp_data;
+    end
+  end
+
+  // Queue stop and fault, aborts of the queue's contexts, and the reset that clears them
+  logic [NQ-1:0] owned;
+
+  always_comb begin
+    owned = '0;
+    for (int c = 0; c < NC; c++) begin
+      if (ctx_busy[c]) begin
+        owned[job[c].qid] = 1'b1;
+      end
+    end
+    for (int c = 0; c < NC; c++) begin
+      ctx_release[c] = ch.release_go[c] && ctx_busy[c] &&
+          (abort_r[c] || ctx_ready[c] || ctx_failed[c]) && ctx_idle[c] && !ost_r[c] &&
+          !(out_valid_r && !out_poll_r && out_ctx_r == ctx_t'(c)) &&
+          !(walk_rsp_valid && rsp_r.tag == RING_TAG_W'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= '0;
+      fault_r <= '0;
+      abort_r <= '0;
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        if (&ch.stop_go[q]) begin
+          stop_r[q] <= 1'b1;
+        end
+        if (&ch.fault_go[q] || (qerr_valid && qerr.qid == qid_t'(q))) begin
+          fault_r[q] <= 1'b1;
+        end
+        if (ch.clear_go[q] && !owned[q]) begin
+          stop_r[q] <= 1'b0;
+          fault_r[q] <= 1'b0;
+        end
+      end
+      for (int c = 0; c < NC; c++) begin
+        if (ctx_busy[c] && (stop_r[job[c].qid] || fault_r[job[c].qid] ||
+                            ((&ch.abort_go) && ch.abort_ctx == ctx_t'(c)))) begin
+          abort_r[c] <= 1'b1;
+        end
+        if (ctx_release[c]) begin
+          abort_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Progress counters per context
+  localparam int unsigned WAIT_W = 8;
+  localparam int unsigned ROWS_W = 9;
+
+  logic [NC-1:0][AGE_W-1:0]  age_r;
+  logic [NC-1:0][WAIT_W-1:0] grant_wait_r;
+  logic [NC-1:0][WAIT_W-1:0] read_wait_r;
+  logic [NC-1:0][5:0]        reads_r;
+  logic [NC-1:0][3:0]        passed_r;
+  logic [NC-1:0][WAIT_W-1:0] fail_wait_r;
+  logic [NC-1:0][2:0]        hold_wait_r;
+  logic [ROWS_W-1:0]         rows_run_r;
+  logic                      rows_start;
+  logic [NC-1:0]             rows_waiting;
+
+  assign rows_start = u_rows.start;
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      rows_waiting[c] = rows_req[c] && !abort_r[c] && !(rows_busy && rows_busy_ctx == ctx_t'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+      grant_wait_r <= '0;
+      read_wait_r <= '0;
+      reads_r <= '0;
+      passed_r <= '0;
+      fail_wait_r <= '0;
+      hold_wait_r <= '0;
+      rows_run_r <= '0;
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        // Cycles since the walk started, while it still walks
+        age_r[c] <= ctx_active[c] ? age_r[c] + 1'b1 : '0;
+
+        // A read request waits for its grant
+        grant_wait_r[c] <= (walk_rd_req[c] && !walk_rd_grant[c]) ? grant_wait_r[c] + 1'b1 : '0;
+
+        // From a request to the walker's next request or its next state
+        read_wait_r[c] <= (ctx_active[c] && u_walk.state_r[c] == 3'd1) ?
+            read_wait_r[c] + 1'b1 : '0;
+        if (walk_rd_req[c] && walk_rd_grant[c] && read_wait_r[c] != '0) begin
+          read_wait_r[c] <= '0;
+        end
+
+        // Reads granted in this walk
+        if (alloc_valid && alloc_ctx == ctx_t'(c)) begin
+          reads_r[c] <= '0;
+        end else if (walk_rd_grant[c]) begin
+          reads_r[c] <= reads_r[c] + 1'b1;
+        end
+
+        // Row counts started for other contexts while this one waits
+        if (!rows_waiting[c]) begin
+          passed_r[c] <= '0;
+        end else if (rows_start && u_rows.grant_idx != ctx_t'(c)) begin
+          passed_r[c] <= passed_r[c] + 1'b1;
+        end
+
+        // A failure waits for its report
+        fail_wait_r[c] <= (ctx_busy[c] && !abort_r[c] && u_walk.fail_pend_r[c]) ?
+            fail_wait_r[c] + 1'b1 : '0;
+        hold_wait_r[c] <= (ctx_busy[c] && !abort_r[c] && u_walk.state_r[c] == 3'd5) ?
+            hold_wait_r[c] + 1'b1 : '0;
+      end
+      rows_run_r <= rows_busy ? rows_run_r + 1'b1 : '0;
+      if (rows_start) begin
+        rows_run_r <= '0;
+      end
+    end
+  end
+
+  // Property terms
+  logic [NC-1:0] ok_grant;
+  logic [NC-1:0] ok_read;
+  logic [NC-1:0] ok_reads;
+  logic [NC-1:0] ok_passed;
+  logic [NC-1:0] ok_fail;
+  logic [NC-1:0] ok_hold;
+  logic [NC-1:0] ok_walk;
+  logic          ok_rows;
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      ok_grant[c] = grant_wait_r[c] <= WAIT_W'(GRANT_MAX);
+      ok_read[c] = read_wait_r[c] <= WAIT_W'(READ_MAX);
+      ok_reads[c] = !ctx_active[c] || reads_r[c] <= 6'(READS_MAX);
+      ok_passed[c] = passed_r[c] <= 4'(ROWS_OTHERS);
+      ok_fail[c] = fail_wait_r[c] <= WAIT_W'(FAIL_MAX);
+      ok_hold[c] = hold_wait_r[c] <= 3'(HOLD_MAX);
+      ok_walk[c] = age_r[c] <= AGE_W'(WALK_MAX);
+    end
+    ok_rows = rows_run_r <= ROWS_W'(ROWS_JOB_MAX);
+  end
+
+`ifdef FORMAL
+  // Start in reset
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      a_rows_job : assert (ok_rows);
+    end
+  end
+
+  for (genvar c = 0; c < NC; c++) begin : g_check
+    always_comb begin
+      if (!init_r && i_rst_n) begin
+        a_grant : assert (ok_grant[c]);
+        a_read : assert (ok_read[c]);
+        a_reads : assert (ok_reads[c]);
+        a_rows_fair : assert (ok_passed[c]);
+        a_fail_report : assert (ok_fail[c]);
+        a_hold : assert (ok_hold[c]);
+`ifdef ABX_FV_WALK_AGE
+        a_walk : assert (ok_walk[c]);
+`endif
+        c_ready : cover (ctx_ready[c] && age_r[c] != '0);
+      end
+    end
+  end
+`else
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  a_rows_job :
+  assert property (rows_busy |-> ok_rows);
+
+  for (genvar c = 0; c < NC; c++) begin : g_sva
+    a_grant :
+    assert property (walk_rd_req[c] |-> ok_grant[c]);
+    a_read :
+    assert property (ctx_active[c] |-> ok_read[c]);
+    a_reads :
+    assert property (ctx_active[c] |-> reads_r[c] <= 6'(READS_MAX));
+    a_rows_fair :
+    assert property (rows_waiting[c] |-> ok_passed[c]);
+    a_fail_report :
+    assert property (u_walk.fail_pend_r[c] |-> ok_fail[c]);
+    a_hold :
+    assert property (u_walk.state_r[c] == 3'd5 |-> ok_hold[c]);
+    a_walk :
+    assert property (ctx_active[c] |-> ok_walk[c]);
+    c_ready :
+    cover property (ctx_ready[c] && age_r[c] != '0);
+  end
+
+  // Count the events a random run reached
+  int unsigned n_ready;
+  int unsigned n_failed;
+  int unsigned n_aborted;
+  int unsigned max_age;
+  int unsigned max_reads;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      n_ready <= 0;
+      n_failed <= 0;
+      n_aborted <= 0;
+      max_age <= 0;
+      max_reads <= 0;
+    end else begin
+      n_failed <= n_failed + 32'(walk_fail_valid);
+      for (int c = 0; c < NC; c++) begin
+        if (ctx_ready[c] && age_r[c] != '0) begin
+          n_ready <= n_ready + 1;
+        end
+        if (abort_r[c] && age_r[c] != '0) begin
+          n_aborted <= n_aborted + 1;
+        end
+        if (32'(age_r[c]) > max_age) begin
+          max_age <= 32'(age_r[c]);
+        end
+        if (32'(reads_r[c]) > max_reads) begin
+          max_reads <= 32'(reads_r[c]);
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("events: %0d walks ready, %0d failed, %0d aborted", n_ready, n_failed, n_aborted);
+    $display("events: longest walk %0d cycles (bound %0d), most reads %0d", max_age, WALK_MAX,
+             max_reads);
+  end
+`endif
+
+endmodule
