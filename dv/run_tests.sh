@@ -154,11 +154,20 @@ if [ $skip_build -eq 0 ]; then
   if [ ! -f "$filelist" ]; then
     fail_all "RTL file list $filelist not found"
   fi
+  # Split the generated C++ into functions and files that compile in parallel, and
+  # optimize only the code that runs every cycle. X values are left to the
+  # +verilator+rand+reset plusarg so that tests can start from random state.
+  speed_flags="--output-split ${ABX_SPLIT:-5000} --output-split-cfuncs ${ABX_SPLIT_FUNCS:-1000}"
+  speed_flags+=" -MAKEFLAGS OPT_FAST=${ABX_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=${ABX_OPT_SLOW:--O0}"
+  speed_flags+=" -MAKEFLAGS OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}"
+  speed_flags+=" --x-assign unique --x-initial unique"
   echo "building $build testbench from $filelist into $outdir"
   start=$(date +%s)
   # The testbench is behavioural code outside the RTL lint rules, so its lint and
   # style warnings are off here; the lint target covers the RTL.
+  # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
+      $speed_flags ${ABX_VFLAGS:-} \
       -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
       -CFLAGS "-I$root/dv/model" \

@@ -378,6 +378,71 @@ module abx_tb_top;
   `include "abx_tb_tests_reset.svh"
   `include "abx_tb_tests_fmt.svh"
 
+  // Run each test in its own process. A test then compiles as its own C++
+  // function instead of one large coroutine that a single compiler process takes
+  // most of the build to optimize.
+  bit test_claimed = 1'b0;
+  bit test_go = 1'b0;
+
+`define ABX_TB_TEST(NAME) \
+  initial begin \
+    string wanted; \
+    if ($value$plusargs("TEST=%s", wanted) && wanted == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      wait (test_go); \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end
+
+  `ABX_TB_TEST(mem_rw_basic)
+  `ABX_TB_TEST(mem_reorder)
+  `ABX_TB_TEST(mem_interleave)
+  `ABX_TB_TEST(mem_backpressure)
+  `ABX_TB_TEST(mem_fixed_latency)
+  `ABX_TB_TEST(mem_errors)
+  `ABX_TB_TEST(mem_protocol)
+  `ABX_TB_TEST(mem_reset)
+  `ABX_TB_TEST(csr_id_read)
+  `ABX_TB_TEST(csr_reset_values)
+  `ABX_TB_TEST(top_int8_smoke)
+  `ABX_TB_TEST(top_ring_basic)
+  `ABX_TB_TEST(top_used_idx_wrap)
+  `ABX_TB_TEST(tb_ring_checks)
+  `ABX_TB_TEST(top_int8_random)
+  `ABX_TB_TEST(top_int8_k1)
+  `ABX_TB_TEST(top_int8_pass_32_cycles)
+  `ABX_TB_TEST(top_int8_edge_padding)
+  `ABX_TB_TEST(top_int8_transpose)
+  `ABX_TB_TEST(top_int8_outputs)
+  `ABX_TB_TEST(top_d_multi_descriptor)
+  `ABX_TB_TEST(top_int8_multi_super)
+  `ABX_TB_TEST(top_ordered_dependency)
+  `ABX_TB_TEST(top_ring_multi_queue)
+  `ABX_TB_TEST(top_ring_indirect_next)
+  `ABX_TB_TEST(top_ring_malformed)
+  `ABX_TB_TEST(top_ring_chain_loop)
+  `ABX_TB_TEST(top_ring_no_notify_race)
+  `ABX_TB_TEST(top_disable_mid_job)
+  `ABX_TB_TEST(top_enable_acts_as_doorbell)
+  `ABX_TB_TEST(top_ring_idx_wrap)
+  `ABX_TB_TEST(top_error_log)
+  `ABX_TB_TEST(top_operand_read_error)
+  `ABX_TB_TEST(top_dwrite_error)
+  `ABX_TB_TEST(top_needs_reset_isolation)
+  `ABX_TB_TEST(top_queue_reset_mid_job)
+  `ABX_TB_TEST(top_queue_reset_tile_store)
+  `ABX_TB_TEST(top_doorbell_during_reset)
+  `ABX_TB_TEST(top_reset_mid_traffic)
+  `ABX_TB_TEST(top_reset_after_quiesce)
+  `ABX_TB_TEST(top_reset_block_alone)
+  `ABX_TB_TEST(top_access_first_cycle_after_reset)
+  `ABX_TB_TEST(top_budget_expiry)
+  `ABX_TB_TEST(top_queue_reset_stale_read)
+  `ABX_TB_TEST(top_fp_drain_spacing)
+  `ABX_TB_TEST(top_four_bit_padding)
+  `ABX_TB_TEST(top_fp_nan_propagation)
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -391,61 +456,8 @@ module abx_tb_top;
     else if (test_name.substr(0, 3) == "mem_" || test_name.substr(0, 2) == "tb_") use_manager = 1;
     reset_all();
     wait_cycles(2);
-    run_test();
-    finish_test();
+    if (!test_claimed) finish_test($sformatf("unknown test %s", test_name));
+    test_go = 1'b1;
   end
-
-  task automatic run_test();
-    case (test_name)
-      "mem_rw_basic": test_mem_rw_basic();
-      "mem_reorder": test_mem_reorder();
-      "mem_interleave": test_mem_interleave();
-      "mem_backpressure": test_mem_backpressure();
-      "mem_fixed_latency": test_mem_fixed_latency();
-      "mem_errors": test_mem_errors();
-      "mem_protocol": test_mem_protocol();
-      "mem_reset": test_mem_reset();
-      "csr_id_read": test_csr_id_read();
-      "csr_reset_values": test_csr_reset_values();
-      "top_int8_smoke": test_top_int8_smoke();
-      "top_ring_basic": test_top_ring_basic();
-      "top_used_idx_wrap": test_top_used_idx_wrap();
-      "tb_ring_checks": test_tb_ring_checks();
-      "top_int8_random": test_top_int8_random();
-      "top_int8_k1": test_top_int8_k1();
-      "top_int8_pass_32_cycles": test_top_int8_pass_32_cycles();
-      "top_int8_edge_padding": test_top_int8_edge_padding();
-      "top_int8_transpose": test_top_int8_transpose();
-      "top_int8_outputs": test_top_int8_outputs();
-      "top_d_multi_descriptor": test_top_d_multi_descriptor();
-      "top_int8_multi_super": test_top_int8_multi_super();
-      "top_ordered_dependency": test_top_ordered_dependency();
-      "top_ring_multi_queue": test_top_ring_multi_queue();
-      "top_ring_indirect_next": test_top_ring_indirect_next();
-      "top_ring_malformed": test_top_ring_malformed();
-      "top_ring_chain_loop": test_top_ring_chain_loop();
-      "top_ring_no_notify_race": test_top_ring_no_notify_race();
-      "top_disable_mid_job": test_top_disable_mid_job();
-      "top_enable_acts_as_doorbell": test_top_enable_acts_as_doorbell();
-      "top_ring_idx_wrap": test_top_ring_idx_wrap();
-      "top_error_log": test_top_error_log();
-      "top_operand_read_error": test_top_operand_read_error();
-      "top_dwrite_error": test_top_dwrite_error();
-      "top_needs_reset_isolation": test_top_needs_reset_isolation();
-      "top_queue_reset_mid_job": test_top_queue_reset_mid_job();
-      "top_queue_reset_tile_store": test_top_queue_reset_tile_store();
-      "top_doorbell_during_reset": test_top_doorbell_during_reset();
-      "top_reset_mid_traffic": test_top_reset_mid_traffic();
-      "top_reset_after_quiesce": test_top_reset_after_quiesce();
-      "top_reset_block_alone": test_top_reset_block_alone();
-      "top_access_first_cycle_after_reset": test_top_access_first_cycle_after_reset();
-      "top_budget_expiry": test_top_budget_expiry();
-      "top_queue_reset_stale_read": test_top_queue_reset_stale_read();
-      "top_fp_drain_spacing": test_top_fp_drain_spacing();
-      "top_four_bit_padding": test_top_four_bit_padding();
-      "top_fp_nan_propagation": test_top_fp_nan_propagation();
-      default: abx_tb_report::error($sformatf("unknown test %s", test_name));
-    endcase
-  endtask
 
 endmodule
