@@ -1,20 +1,34 @@
 #!/usr/bin/env bash
-# Regression: runs every suite of dv/suites.list and sums their results
+# Regression: runs the suites of one group of dv/suites.list and sums their results
 set -u
-out=${1:-build/test}
+group=test
+while getopts "g:" opt; do
+  case $opt in
+    g) group=$OPTARG ;;
+    *) echo "usage: dv/regress.sh [-g GROUP] [OUT]"; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+out=${1:-build/$group}
 jobs=${ABX_SUITE_JOBS:-3}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 mkdir -p "$out"
 
-# Suites, each a command that ends with "N passed, N failed"
+# Suites of the group, each a command that ends with "N passed, N failed"
 names=()
 cmds=()
-while IFS= read -r line; do
-  case "$line" in '' | '#'*) continue ;; esac
-  names+=("${line%% *}")
-  cmds+=("${line#* }")
+while read -r line_group name cmd; do
+  case "$line_group" in '' | '#'*) continue ;; esac
+  [ "$line_group" = "$group" ] || continue
+  names+=("$name")
+  cmds+=("$cmd")
 done < dv/suites.list
+if [ ${#names[@]} -eq 0 ]; then
+  echo "no suites in group $group"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Run one suite; its build folder replaces {out}, or is appended
 run_suite() {
@@ -24,8 +38,10 @@ run_suite() {
   else
     cmd="$cmd $out/$name"
   fi
+  local start=$SECONDS
   bash -c "$cmd" > "$out/$name.log" 2>&1
   echo $? > "$out/$name.rc"
+  echo "suite $name: finished in $((SECONDS - start)) s"
 }
 
 # Start the suites a few at a time
@@ -55,7 +71,7 @@ for name in "${names[@]}"; do
   p=${last%% passed*}
   f=${last#*, }
   f=${f%% failed}
-  grep -E '^(\[ *[0-9]+/[0-9]+\]|known failures)' "$log" | sed 's/^/  /'
+  grep -E '^(\[ *[0-9]+/[0-9]+\]|known failures| +perf: )' "$log" | sed 's/^/  /'
   if [ "$rc" -ne 0 ] && [ "$f" -eq 0 ]; then
     echo "suite $name: FAIL (exit $rc with no failed test, see $log)"
     f=1

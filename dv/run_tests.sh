@@ -226,6 +226,9 @@ report() {
     IFS=$'\t' read -r _ seconds reason < "$verdict"
   fi
   reported[$index]=1
+  # Show the figures a test measured
+  grep -h -o 'perf: .*' "$outdir/logs/$(printf '%03d_%s' "$index" "$name").log" 2> /dev/null |
+    sed 's/^/      /'
   if [ -z "$reason" ]; then
     passed=$((passed + 1))
     note=""
