@@ -377,6 +377,7 @@ module abx_tb_top;
   `include "abx_tb_tests_ring.svh"
   `include "abx_tb_tests_reset.svh"
   `include "abx_tb_tests_fmt.svh"
+  `include "abx_tb_tests_perf.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -442,6 +443,11 @@ module abx_tb_top;
   `ABX_TB_TEST(top_fp_drain_spacing)
   `ABX_TB_TEST(top_four_bit_padding)
   `ABX_TB_TEST(top_fp_nan_propagation)
+  `ABX_TB_TEST(top_perf_gemm_nn)
+  `ABX_TB_TEST(top_perf_gemm_nt)
+  `ABX_TB_TEST(top_perf_gemm_tn)
+  `ABX_TB_TEST(top_perf_gemm_tt)
+  `ABX_TB_TEST(top_perf_queue_gap)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
