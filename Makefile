@@ -5,9 +5,11 @@ BUILD_DIR ?= build
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+STA       ?= sta
+SBY       ?= sby
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test synth formal model clean
 
 all: lint elab test
 
@@ -29,6 +31,53 @@ elab:
 
 test:
 	@dv/regress.sh $(BUILD_DIR)/test
+
+# Synthesis on ASAP7 and timing at the slow corner, BUILD=server|edge
+BUILD     ?= server
+SYN_OUT   := $(BUILD_DIR)/synth/$(BUILD)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
+	@mkdir -p $(SYN_OUT)
+	@echo "synth: yosys $(BUILD)"
+	ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	@echo "synth: sta $(BUILD)"
+	ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta.tcl
+	python3 syn/report.py $(SYN_OUT)
+
+# SymbiYosys proofs, then a random run of every harness in Verilator with its
+# concurrent assertions. Run with -j 3 to take the tasks in parallel.
+FV_TASKS := abx_fv_cmpl_queue.prove abx_fv_ras.prove abx_fv_walk.prove
+FV_SIMS  := abx_fv_cmpl_queue abx_fv_cmpl abx_fv_ras abx_fv_walk
+FV_OUT   := $(BUILD_DIR)/formal
+
+formal: $(addprefix fv-,$(FV_TASKS)) $(addprefix fvsim-,$(FV_SIMS))
+	@echo "formal: every proof passed and every harness ran clean"
+
+fv-%:
+	@mkdir -p $(FV_OUT)
+	@echo "formal: $(basename $*) $(subst .,,$(suffix $*))"
+	@$(SBY) -f formal/$(basename $*).sby --prefix $(FV_OUT)/$(basename $*) $(subst .,,$(suffix $*)) \
+	  > $(FV_OUT)/$*.log 2>&1 || { tail -5 $(FV_OUT)/$*.log; exit 1; }
+	@grep -h "DONE" $(FV_OUT)/$*.log
+
+fvsim-%:
+	@mkdir -p $(FV_OUT)/sim
+	@echo "formal: verilator run of $*"
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 \
+	  --Mdir $(FV_OUT)/sim/$* -f formal/$*.f formal/abx_fv_tb.sv --top-module abx_fv_tb \
+	  +define+FV_TOP=$* +define+FV_CHOICE=abx_fv_pkg::$(FV_CHOICE_$*) -o $* \
+	  > $(FV_OUT)/sim/$*.build.log 2>&1 || { tail -20 $(FV_OUT)/sim/$*.build.log; exit 1; }
+	@$(FV_OUT)/sim/$*/$* +cycles=200000 +seed=1 > $(FV_OUT)/sim/$*.log 2>&1 \
+	  || { tail -20 $(FV_OUT)/sim/$*.log; exit 1; }
+	@! grep -q "%Error\|%Warning\|Assertion failed" $(FV_OUT)/sim/$*.log || { tail -20 $(FV_OUT)/sim/$*.log; exit 1; }
+	@grep -q "^DONE" $(FV_OUT)/sim/$*.log || { tail -20 $(FV_OUT)/sim/$*.log; exit 1; }
+	@grep -h "events:" $(FV_OUT)/sim/$*.log
+
+FV_CHOICE_abx_fv_cmpl       := cmpl_choice_t
+FV_CHOICE_abx_fv_cmpl_queue := queue_choice_t
+FV_CHOICE_abx_fv_ras        := ras_choice_t
+FV_CHOICE_abx_fv_walk       := walk_choice_t
 
 -include model/model.mk
 
