@@ -465,6 +465,16 @@ Global registers (page 0)
      - RO
      - 0
      - Complete scrub sweeps over the scratchpad, wrapping
+   * - 0x068
+     - SCRUB_CORRECTED
+     - RC
+     - 0
+     - Codewords corrected by scrub reads
+   * - 0x06C
+     - SCRUB_UNCORRECTABLE
+     - RC
+     - 0
+     - Codewords found uncorrectable by scrub reads
 
 The counters are 32 bits and saturate at 0xFFFF_FFFF.
 
@@ -1142,10 +1152,19 @@ Interrupts
 ----------
 
 IRQ_STATUS.PENDING counts completions of the queue. It grows by the number of
-completions a used.idx write covers, in the cycle its B response arrives, and
-saturates at 65,535. An IRQ_ACK write lowers PENDING by COUNT (down to 0) and
-clears ERROR when bit 16 is set. A completion and an acknowledgement in the same
-cycle are both applied. ERROR is set when the queue enters needs-reset.
+completions a used.idx write covers, within 8 cycles after the B handshake of
+that write, and saturates at 65,535. An IRQ_ACK write lowers PENDING by COUNT
+(down to 0) and clears ERROR when bit 16 is set. ERROR is set when the queue
+enters needs-reset.
+
+An acknowledgement and a completion that meet are both applied, the
+acknowledgement first. A completion whose B handshake comes in or after the
+cycle in which the IRQ_ACK write takes effect is therefore never removed by that
+write, even when COUNT exceeds PENDING, and it keeps the interrupt condition
+true if it meets the threshold. A completion whose B handshake comes up to 8
+cycles before that cycle may be counted on either side of the acknowledgement.
+To acknowledge without losing a completion, write the PENDING value you read as
+COUNT.
 
 The timer runs while PENDING is nonzero. It restarts from 0 when PENDING leaves
 0 and at every IRQ_ACK write. TIMER_EXPIRED is set when the timer reaches a
@@ -1210,7 +1229,10 @@ free.
        HEAD is its head index.
 
 The address is 0 where none is given. Each stray R beat or B response adds one
-entry and one count.
+entry and one count, so a burst that arrives after a block reset alone fills
+the log and the rest of its beats are counted in ERR_OVERFLOW. STRAY_RESPONSE
+counts every stray, logged or not. The log takes every event of a cycle
+(strays on both channels, a queue event and a register event) in that cycle.
 
 Queue lifecycle
 ---------------
@@ -1324,7 +1346,7 @@ Requests that meet
    * - RC read and an increment in the same cycle
      - The read returns the old value and the register holds 1
    * - IRQ_ACK and a completion in the same cycle
-     - Both applied
+     - Both applied, the acknowledgement first (see Interrupts)
    * - ERR_POP and a new event on a full log in the same cycle
      - The entry is popped and the event is dropped and counted
    * - A job's operand overlaps the D of an earlier job of its queue
@@ -1389,10 +1411,17 @@ Reliability
    * - Tile-buffer parity error at writeback
      - The job fails with CHECKSUM detail 2
    * - Scrubbing
-     - With SCRUB_CTRL.ENABLE set, one line is read every INTERVAL cycles,
-       corrected data is written back and SCRUB_COUNT counts full sweeps.
-       Corrected and uncorrectable codewords found by the scrubber are counted
-       as above.
+     - With SCRUB_CTRL.ENABLE set, one line is read every INTERVAL cycles
+       (16 to 16,777,215), later when the line's bank is busy. Corrected
+       codewords are written back and SCRUB_COUNT counts full sweeps.
+       Codewords that the scrubber finds corrected or uncorrectable are counted
+       in ECC_CORRECTED and ECC_UNCORRECTABLE as above, and also in
+       SCRUB_CORRECTED and SCRUB_UNCORRECTABLE.
+   * - Double-bit error found by the scrubber
+     - The codeword is left as it is, so a job that reads it still sees the
+       poison. The scrubber does not know whether a job owns the line, so the
+       error alone fails no job, adds no log entry and touches no queue. It is
+       counted again on every sweep until a write replaces the codeword.
 
 In the fault-injection campaign an upset is a miss when the job reports OK but
 D differs from the model, or when the job hangs. Detected, corrected and

@@ -73,7 +73,6 @@ module abx_fv_ras
   logic                    log_valid;
   err_log_t                log;
   logic                    cnt_retry;
-  logic                    cnt_stray;
 
   abx_ras u_dut (
     .i_clk            (i_clk),
@@ -125,8 +124,6 @@ module abx_fv_ras
     .i_acc_err        (err[5]),
     .i_post_err_valid (err_valid[6]),
     .i_post_err       (err[6]),
-    .i_rdma_stray     (ch.stray[0]),
-    .i_wdma_stray     (ch.stray[1]),
     .o_ctx_abort      (ctx_abort),
     .o_ctx_release    (ctx_release),
     .o_final_valid    (final_valid),
@@ -134,8 +131,7 @@ module abx_fv_ras
     .o_log_valid      (log_valid),
     .i_log_ready      (1'b1),
     .o_log            (log),
-    .o_cnt_retry      (cnt_retry),
-    .o_cnt_stray      (cnt_stray)
+    .o_cnt_retry      (cnt_retry)
   );
 
   // Environment state: enables, the ring's job table, unit flags, cmpl records

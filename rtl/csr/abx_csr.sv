@@ -4,52 +4,58 @@ module abx_csr
   import abx_cfg_pkg::*;
   import abx_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_s_axil_awvalid,
-    output logic                             o_s_axil_awready,
-    input  logic      [CSR_ADDR_W-1:0]       i_s_axil_awaddr,
-    input  logic      [           2:0]       i_s_axil_awprot,
-    input  logic                             i_s_axil_wvalid,
-    output logic                             o_s_axil_wready,
-    input  logic      [          31:0]       i_s_axil_wdata,
-    input  logic      [           3:0]       i_s_axil_wstrb,
-    output logic                             o_s_axil_bvalid,
-    input  logic                             i_s_axil_bready,
-    output logic      [           1:0]       o_s_axil_bresp,
-    input  logic                             i_s_axil_arvalid,
-    output logic                             o_s_axil_arready,
-    input  logic      [CSR_ADDR_W-1:0]       i_s_axil_araddr,
-    input  logic      [           2:0]       i_s_axil_arprot,
-    output logic                             o_s_axil_rvalid,
-    input  logic                             i_s_axil_rready,
-    output logic      [          31:0]       o_s_axil_rdata,
-    output logic      [           1:0]       o_s_axil_rresp,
-    output q_cfg_t    [NUM_QUEUES-1:0]       o_q_cfg,
-    output logic      [NUM_QUEUES-1:0]       o_q_doorbell,
-    output logic      [NUM_QUEUES-1:0]       o_q_reset_req,
-    input  logic      [NUM_QUEUES-1:0]       i_q_locked,
-    input  logic      [NUM_QUEUES-1:0]       i_q_force_disable,
-    input  q_status_t [NUM_QUEUES-1:0]       i_q_status,
-    input  logic      [NUM_QUEUES-1:0][15:0] i_q_last_avail,
-    input  logic      [NUM_QUEUES-1:0][15:0] i_q_used_idx,
-    input  logic      [NUM_QUEUES-1:0]       i_q_done_valid,
-    input  logic      [NUM_QUEUES-1:0][ 2:0] i_q_done_count,
-    input  logic      [NUM_QUEUES-1:0]       i_q_error,
-    output logic      [NUM_QUEUES-1:0]       o_irq,
-    output logic                             o_quiesce,
-    input  logic                             i_idle,
-    input  logic                             i_log_valid,
-    output logic                             o_log_ready,
-    input  err_log_t                         i_log,
-    input  logic                             i_cnt_ecc_corr,
-    input  logic                             i_cnt_ecc_uncorr,
-    input  logic                             i_cnt_cksum,
-    input  logic                             i_cnt_retry,
-    input  logic                             i_cnt_stray,
-    output logic                             o_scrub_en,
-    output logic      [          15:0]       o_scrub_interval,
-    input  logic                             i_scrub_pass
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_s_axil_awvalid,
+    output logic                                   o_s_axil_awready,
+    input  logic      [      CSR_ADDR_W-1:0]       i_s_axil_awaddr,
+    input  logic      [                 2:0]       i_s_axil_awprot,
+    input  logic                                   i_s_axil_wvalid,
+    output logic                                   o_s_axil_wready,
+    input  logic      [                31:0]       i_s_axil_wdata,
+    input  logic      [                 3:0]       i_s_axil_wstrb,
+    output logic                                   o_s_axil_bvalid,
+    input  logic                                   i_s_axil_bready,
+    output logic      [                 1:0]       o_s_axil_bresp,
+    input  logic                                   i_s_axil_arvalid,
+    output logic                                   o_s_axil_arready,
+    input  logic      [      CSR_ADDR_W-1:0]       i_s_axil_araddr,
+    input  logic      [                 2:0]       i_s_axil_arprot,
+    output logic                                   o_s_axil_rvalid,
+    input  logic                                   i_s_axil_rready,
+    output logic      [                31:0]       o_s_axil_rdata,
+    output logic      [                 1:0]       o_s_axil_rresp,
+    output q_cfg_t    [      NUM_QUEUES-1:0]       o_q_cfg,
+    output logic      [      NUM_QUEUES-1:0]       o_q_doorbell,
+    output logic      [      NUM_QUEUES-1:0]       o_q_reset_req,
+    input  logic      [      NUM_QUEUES-1:0]       i_q_locked,
+    input  logic      [      NUM_QUEUES-1:0]       i_q_force_disable,
+    input  q_status_t [      NUM_QUEUES-1:0]       i_q_status,
+    input  logic      [      NUM_QUEUES-1:0][15:0] i_q_last_avail,
+    input  logic      [      NUM_QUEUES-1:0][15:0] i_q_used_idx,
+    input  logic      [      NUM_QUEUES-1:0]       i_q_done_valid,
+    input  logic      [      NUM_QUEUES-1:0][ 2:0] i_q_done_count,
+    input  logic      [      NUM_QUEUES-1:0]       i_q_error,
+    output logic      [      NUM_QUEUES-1:0]       o_irq,
+    output logic                                   o_quiesce,
+    input  logic                                   i_idle,
+    input  logic                                   i_log_valid,
+    output logic                                   o_log_ready,
+    input  err_log_t                               i_log,
+    input  logic                                   i_cnt_ecc_corr,
+    input  logic                                   i_cnt_ecc_uncorr,
+    input  logic                                   i_cnt_cksum,
+    input  logic                                   i_cnt_retry,
+    input  logic                                   i_stray_r_valid,
+    input  logic      [        AXI_ID_W-1:0]       i_stray_r_id,
+    input  logic                                   i_stray_b_valid,
+    input  logic      [        AXI_ID_W-1:0]       i_stray_b_id,
+    input  logic                                   i_spad_ready,
+    output logic                                   o_scrub_en,
+    output logic      [SCRUB_INTERVAL_W-1:0]       o_scrub_interval,
+    input  logic                                   i_scrub_pass,
+    input  logic                                   i_cnt_scrub_corr,
+    input  logic                                   i_cnt_scrub_uncorr
 );
 
   // Global register offsets
@@ -71,6 +77,8 @@ module abx_csr
   localparam logic [11:0] OFF_STRAY_RESPONSE = 12'h050;
   localparam logic [11:0] OFF_SCRUB_CTRL = 12'h060;
   localparam logic [11:0] OFF_SCRUB_COUNT = 12'h064;
+  localparam logic [11:0] OFF_SCRUB_CORRECTED = 12'h068;
+  localparam logic [11:0] OFF_SCRUB_UNCORRECTABLE = 12'h06C;
 
   // Identification values
   localparam logic [31:0] ID_VALUE = 32'h4142_5831;
@@ -84,9 +92,12 @@ module abx_csr
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned LOG_DEPTH = 16;
-  localparam int unsigned COUNTERS = 6;
-  localparam logic [23:0] SCRUB_INTERVAL_MIN = 24'd16;
-  localparam logic [23:0] SCRUB_INTERVAL_RESET = 24'h00_1000;
+  localparam int unsigned COUNTERS = 8;
+  localparam int unsigned COUNTER_INC_W = 3;
+  localparam int unsigned LOG_INPUTS = 4;
+  localparam int unsigned LOG_DROP_W = $clog2(LOG_INPUTS + 1);
+  localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_MIN = SCRUB_INTERVAL_W'(16);
+  localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = SCRUB_INTERVAL_W'(4096);
 
   // Counter slots
   localparam int unsigned CNT_OVERFLOW = 0;
@@ -95,6 +106,14 @@ module abx_csr
   localparam int unsigned CNT_CKSUM = 3;
   localparam int unsigned CNT_RETRY = 4;
   localparam int unsigned CNT_STRAY = 5;
+  localparam int unsigned CNT_SCRUB_CORR = 6;
+  localparam int unsigned CNT_SCRUB_UNCORR = 7;
+
+  // Error log inputs, in the order they are placed in one cycle
+  localparam int unsigned LOG_OWN = 0;
+  localparam int unsigned LOG_RAS = 1;
+  localparam int unsigned LOG_STRAY_B = 2;
+  localparam int unsigned LOG_STRAY_R = 3;
 
   // The protection bits and the byte lane of the address are ignored by the specification
   logic unused_axil;
@@ -233,7 +252,7 @@ module abx_csr
   logic quiesce_r;
   logic quiesce_release;
   logic scrub_en_r;
-  logic [23:0] scrub_interval_r;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
   logic [31:0] scrub_count_r;
 
   assign quiesce_release = write_global && write_offset == OFF_CTRL && quiesce_r && !write_data[0];
@@ -258,19 +277,12 @@ module abx_csr
     end
   end
 
-  assign o_quiesce  = quiesce_r;
+  assign o_quiesce = quiesce_r;
   assign o_scrub_en = scrub_en_r;
 
-  // Clip the interval to the scrubber's range, at least 16 cycles
-  always_comb begin
-    if (scrub_interval_r < SCRUB_INTERVAL_MIN) begin
-      o_scrub_interval = 16'(SCRUB_INTERVAL_MIN);
-    end else if (scrub_interval_r[23:16] != '0) begin
-      o_scrub_interval = '1;
-    end else begin
-      o_scrub_interval = scrub_interval_r[15:0];
-    end
-  end
+  // Raise short intervals to 16 cycles
+  assign o_scrub_interval = (scrub_interval_r < SCRUB_INTERVAL_MIN) ? SCRUB_INTERVAL_MIN :
+      scrub_interval_r;
 
   // Queue pages
   logic [NUM_QUEUES-1:0] queue_we;
@@ -283,9 +295,8 @@ module abx_csr
   logic log_push_ras;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    assign queue_we[q] = write_en && write_page == 4'(q + 1);
-    assign log_taken[q] = log_push_ras && i_log.code != LOG_STRAY_RESPONSE &&
-        i_log.qid == qid_t'(q);
+    assign queue_we[q]  = write_en && write_page == 4'(q + 1);
+    assign log_taken[q] = log_push_ras && i_log.qid == qid_t'(q);
 
     abx_csr_queue u_queue (
         .i_clk            (i_clk),
@@ -317,13 +328,15 @@ module abx_csr
 
   assign o_irq = i_rst_n ? irq : '0;
 
-  // Error log, taking an own event and an upstream entry in the same cycle
+  // Error log, taking an own event, an upstream entry and two strays in the same cycle
   logic own_valid;
   err_log_t own_entry;
+  logic [LOG_INPUTS-1:0] log_in_valid;
+  err_log_t [LOG_INPUTS-1:0] log_in;
   logic log_valid;
   err_log_t log_out;
   logic log_pop;
-  logic [1:0] log_drop;
+  logic [LOG_DROP_W-1:0] log_drop;
 
   always_comb begin
     own_valid = 1'b0;
@@ -342,33 +355,51 @@ module abx_csr
   assign log_push_ras = i_log_valid && o_log_ready;
   assign log_pop = write_global && write_offset == OFF_ERR_POP;
 
+  // Stray responses belong to no queue, and HEAD carries the channel and the ID
+  always_comb begin
+    log_in_valid = '0;
+    log_in = '0;
+    log_in_valid[LOG_OWN] = own_valid;
+    log_in[LOG_OWN] = own_entry;
+    log_in_valid[LOG_RAS] = log_push_ras;
+    log_in[LOG_RAS] = i_log;
+    log_in_valid[LOG_STRAY_B] = i_stray_b_valid;
+    log_in[LOG_STRAY_B].code = LOG_STRAY_RESPONSE;
+    log_in[LOG_STRAY_B].head = {11'd0, 1'b1, i_stray_b_id};
+    log_in_valid[LOG_STRAY_R] = i_stray_r_valid;
+    log_in[LOG_STRAY_R].code = LOG_STRAY_RESPONSE;
+    log_in[LOG_STRAY_R].head = {11'd0, 1'b0, i_stray_r_id};
+  end
+
   abx_csr_log #(
-      .DEPTH(LOG_DEPTH)
+      .DEPTH (LOG_DEPTH),
+      .INPUTS(LOG_INPUTS),
+      .DROP_W(LOG_DROP_W)
   ) u_log (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_own_valid(own_valid),
-      .i_own      (own_entry),
-      .i_up_valid (log_push_ras),
-      .i_up       (i_log),
-      .i_pop      (log_pop),
-      .o_valid    (log_valid),
-      .o_entry    (log_out),
-      .o_drop     (log_drop)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(log_in_valid),
+      .i_entry(log_in),
+      .i_pop  (log_pop),
+      .o_valid(log_valid),
+      .o_entry(log_out),
+      .o_drop (log_drop)
   );
 
   // Read-clear counters
-  logic [COUNTERS-1:0][1:0] counter_inc;
+  logic [COUNTERS-1:0][COUNTER_INC_W-1:0] counter_inc;
   logic [COUNTERS-1:0] counter_clear;
   logic [COUNTERS-1:0][31:0] counter_value;
   logic [COUNTERS-1:0][11:0] counter_offset;
 
-  assign counter_inc[CNT_OVERFLOW] = log_drop;
-  assign counter_inc[CNT_ECC_CORR] = {1'b0, i_cnt_ecc_corr};
-  assign counter_inc[CNT_ECC_UNCORR] = {1'b0, i_cnt_ecc_uncorr};
-  assign counter_inc[CNT_CKSUM] = {1'b0, i_cnt_cksum};
-  assign counter_inc[CNT_RETRY] = {1'b0, i_cnt_retry};
-  assign counter_inc[CNT_STRAY] = {1'b0, i_cnt_stray};
+  assign counter_inc[CNT_OVERFLOW] = COUNTER_INC_W'(log_drop);
+  assign counter_inc[CNT_ECC_CORR] = COUNTER_INC_W'(i_cnt_ecc_corr);
+  assign counter_inc[CNT_ECC_UNCORR] = COUNTER_INC_W'(i_cnt_ecc_uncorr);
+  assign counter_inc[CNT_CKSUM] = COUNTER_INC_W'(i_cnt_cksum);
+  assign counter_inc[CNT_RETRY] = COUNTER_INC_W'(i_cnt_retry);
+  assign counter_inc[CNT_STRAY] = COUNTER_INC_W'(i_stray_r_valid) + COUNTER_INC_W'(i_stray_b_valid);
+  assign counter_inc[CNT_SCRUB_CORR] = COUNTER_INC_W'(i_cnt_scrub_corr);
+  assign counter_inc[CNT_SCRUB_UNCORR] = COUNTER_INC_W'(i_cnt_scrub_uncorr);
 
   assign counter_offset[CNT_OVERFLOW] = OFF_ERR_OVERFLOW;
   assign counter_offset[CNT_ECC_CORR] = OFF_ECC_CORRECTED;
@@ -376,13 +407,15 @@ module abx_csr
   assign counter_offset[CNT_CKSUM] = OFF_CSUM_MISMATCH;
   assign counter_offset[CNT_RETRY] = OFF_TILE_RETRY;
   assign counter_offset[CNT_STRAY] = OFF_STRAY_RESPONSE;
+  assign counter_offset[CNT_SCRUB_CORR] = OFF_SCRUB_CORRECTED;
+  assign counter_offset[CNT_SCRUB_UNCORR] = OFF_SCRUB_UNCORRECTABLE;
 
   for (genvar n = 0; n < COUNTERS; n++) begin : g_counter
     assign counter_clear[n] = read_pend_r && read_global && read_offset == counter_offset[n];
 
     abx_csr_counter #(
         .WIDTH(32),
-        .INC_W(2)
+        .INC_W(COUNTER_INC_W)
     ) u_counter (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -394,10 +427,6 @@ module abx_csr
 
   // Global read data
   logic [31:0] global_rdata;
-  logic spad_ready;
-
-  // No port reports the scratchpad clear yet, so SPAD_READY keeps its reset value
-  assign spad_ready = 1'b0;
 
   always_comb begin
     global_rdata = '0;
@@ -407,7 +436,7 @@ module abx_csr
       OFF_BUILD0: global_rdata = BUILD0_VALUE;
       OFF_BUILD1: global_rdata = BUILD1_VALUE;
       OFF_CTRL: global_rdata = {31'd0, quiesce_r};
-      OFF_STATUS: global_rdata = {30'd0, spad_ready, i_idle};
+      OFF_STATUS: global_rdata = {30'd0, i_spad_ready, i_idle};
       OFF_ERR_INFO: global_rdata = {log_out.head, log_valid, 4'd0, 3'(log_out.qid), log_out.code};
       OFF_ERR_ADDR_LO: global_rdata = log_out.addr[31:0];
       OFF_ERR_ADDR_HI: global_rdata = log_out.addr[63:32];
@@ -419,6 +448,8 @@ module abx_csr
       OFF_STRAY_RESPONSE: global_rdata = counter_value[CNT_STRAY];
       OFF_SCRUB_CTRL: global_rdata = {scrub_interval_r, 7'd0, scrub_en_r};
       OFF_SCRUB_COUNT: global_rdata = scrub_count_r;
+      OFF_SCRUB_CORRECTED: global_rdata = counter_value[CNT_SCRUB_CORR];
+      OFF_SCRUB_UNCORRECTABLE: global_rdata = counter_value[CNT_SCRUB_UNCORR];
       default: global_rdata = '0;
     endcase
   end

@@ -4,43 +4,54 @@ module abx_csr_log
   import abx_cfg_pkg::*;
   import abx_pkg::*;
 #(
-    parameter int DEPTH = 16
+    parameter int DEPTH  = 16,
+    parameter int INPUTS = 2,
+    parameter int DROP_W = $clog2(INPUTS + 1)
 ) (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  logic           i_own_valid,
-    input  err_log_t       i_own,
-    input  logic           i_up_valid,
-    input  err_log_t       i_up,
-    input  logic           i_pop,
-    output logic           o_valid,
-    output err_log_t       o_entry,
-    output logic     [1:0] o_drop
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic     [INPUTS-1:0] i_valid,
+    input  err_log_t [INPUTS-1:0] i_entry,
+    input  logic                  i_pop,
+    output logic                  o_valid,
+    output err_log_t              o_entry,
+    output logic     [DROP_W-1:0] o_drop
 );
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
+  localparam int SUM_W = $clog2(DEPTH + INPUTS + 1);
+  localparam logic [SUM_W-1:0] FULL = SUM_W'(DEPTH);
 
   err_log_t mem[DEPTH];
   logic [PTR_W-1:0] write_ptr_r;
   logic [PTR_W-1:0] read_ptr_r;
   logic [COUNT_W-1:0] count_r;
-  logic take_own;
-  logic take_up;
+  logic [INPUTS-1:0] take;
+  logic [INPUTS-1:0][PTR_W-1:0] slot;
+  logic [SUM_W-1:0] taken;
+  logic [DROP_W-1:0] dropped;
   logic pop;
-  logic [PTR_W-1:0] up_ptr;
 
   if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_check
     $error("abx_csr_log needs a power-of-two DEPTH");
   end
 
-  // Room is counted before a pop of the same cycle, so an event on a full log is dropped
-  assign take_own = i_own_valid && count_r != FULL;
-  assign take_up = i_up_valid && (count_r + COUNT_W'(take_own)) != FULL;
+  // Place events in input order while there is room. Room is counted before a pop of the
+  // same cycle, so an event that meets a pop on a full log is dropped.
+  always_comb begin
+    taken   = '0;
+    dropped = '0;
+    for (int i = 0; i < INPUTS; i++) begin
+      slot[i] = write_ptr_r + PTR_W'(taken);
+      take[i] = i_valid[i] && SUM_W'(count_r) + taken < FULL;
+      taken   = taken + SUM_W'(take[i]);
+      dropped = dropped + DROP_W'(i_valid[i] && !take[i]);
+    end
+  end
+
   assign pop = i_pop && count_r != '0;
-  assign up_ptr = write_ptr_r + PTR_W'(take_own);
-  assign o_drop = 2'(i_own_valid && !take_own) + 2'(i_up_valid && !take_up);
+  assign o_drop = dropped;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -48,18 +59,17 @@ module abx_csr_log
       read_ptr_r <= '0;
       count_r <= '0;
     end else begin
-      write_ptr_r <= write_ptr_r + PTR_W'(take_own) + PTR_W'(take_up);
+      write_ptr_r <= write_ptr_r + PTR_W'(taken);
       read_ptr_r <= read_ptr_r + PTR_W'(pop);
-      count_r <= count_r + COUNT_W'(take_own) + COUNT_W'(take_up) - COUNT_W'(pop);
+      count_r <= COUNT_W'(SUM_W'(count_r) + taken - SUM_W'(pop));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take_own) begin
-      mem[write_ptr_r] <= i_own;
-    end
-    if (take_up) begin
-      mem[up_ptr] <= i_up;
+    for (int i = 0; i < INPUTS; i++) begin
+      if (take[i]) begin
+        mem[slot[i]] <= i_entry[i];
+      end
     end
   end
 
@@ -72,9 +82,12 @@ module abx_csr_log
   endclocking
   default disable iff (!i_rst_n);
 
-  assert property (count_r <= FULL);
+  assert property (count_r <= COUNT_W'(DEPTH));
   assert property (o_valid && !pop |=> o_valid && $stable(o_entry));
-  assert property (take_own && take_up |-> up_ptr != write_ptr_r);
+  // Every event is either placed or counted as dropped
+  assert property (SUM_W'($countones(i_valid)) == taken + SUM_W'(dropped));
+  // A full log takes nothing, even beside a pop
+  assert property (count_r == COUNT_W'(DEPTH) |-> taken == '0);
 `endif
 
 endmodule : abx_csr_log

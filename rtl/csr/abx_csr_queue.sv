@@ -260,44 +260,48 @@ module abx_csr_queue
 
   assign last_error = own_newer_r ? own_last_r : i_status.last_error;
 
-  // Apply acknowledgements a cycle after the write, away from the register port inputs
+  // Register acknowledgements and completions apart from the register port and the
+  // completion unit. The extra completion stage keeps every completion that meets an
+  // acknowledgement behind it, so the acknowledgement never removes it.
   logic ack_r;
   logic ack_error_r;
-  logic [15:0] ack_count_r;
+  logic [PENDING_W-1:0] ack_count_r;
+  logic done_valid_r;
+  logic [2:0] done_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ack_r <= 1'b0;
       ack_error_r <= 1'b0;
       ack_count_r <= '0;
+      done_valid_r <= 1'b0;
+      done_count_r <= '0;
     end else begin
       ack_r <= write_ack;
       ack_error_r <= write_ack && i_wdata[16];
-      ack_count_r <= write_ack ? i_wdata[15:0] : '0;
+      ack_count_r <= write_ack ? i_wdata[PENDING_W-1:0] : '0;
+      done_valid_r <= i_done_valid && i_done_count != '0;
+      done_count_r <= i_done_count;
     end
   end
 
-  // Count completions, less acknowledged ones, within 0 .. 65535
-  logic [PENDING_W+1:0] pending_sum;
+  // Acknowledge first, then add the completions, within 0 .. 65535
+  logic [PENDING_W:0] pending_left;
+  logic [PENDING_W-1:0] pending_acked;
+  logic [PENDING_W:0] pending_sum;
+  logic pending_cleared;
 
-  assign pending_sum = {2'b00, pending_r} + (i_done_valid ? (PENDING_W + 2)'(i_done_count) : '0) -
-      {2'b00, ack_count_r};
-
-  always_comb begin
-    if (pending_sum[PENDING_W+1]) begin
-      pending_nxt = '0;
-    end else if (pending_sum[PENDING_W]) begin
-      pending_nxt = '1;
-    end else begin
-      pending_nxt = pending_sum[PENDING_W-1:0];
-    end
-  end
+  assign pending_left = {1'b0, pending_r} - {1'b0, ack_count_r};
+  assign pending_acked = pending_left[PENDING_W] ? '0 : pending_left[PENDING_W-1:0];
+  assign pending_sum = {1'b0, pending_acked} + (done_valid_r ? (PENDING_W + 1)'(done_count_r) : '0);
+  assign pending_nxt = pending_sum[PENDING_W] ? '1 : pending_sum[PENDING_W-1:0];
+  assign pending_cleared = pending_r <= ack_count_r && !done_valid_r;
 
   // Run the timer while completions are pending
   always_comb begin
     timer_nxt   = timer_r;
     expired_nxt = expired_r;
-    if (pending_nxt == '0) begin
+    if (pending_cleared) begin
       timer_nxt   = '0;
       expired_nxt = 1'b0;
     end else if (ack_r || pending_r == '0) begin

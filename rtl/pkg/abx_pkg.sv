@@ -14,6 +14,7 @@ package abx_pkg;
   localparam int unsigned BANK_LINES = SPAD_LINES / NUM_BANKS;
   localparam int unsigned BANK_W = $clog2(NUM_BANKS);
   localparam int unsigned BANK_LINE_W = $clog2(BANK_LINES);
+  localparam int unsigned SCRUB_INTERVAL_W = 24;
   localparam int unsigned QUEUE_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam int unsigned CTX_W = $clog2(NUM_CTX);
   localparam int unsigned ROW_W = $clog2(ARRAY_ROWS);

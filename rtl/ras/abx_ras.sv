@@ -53,8 +53,6 @@ module abx_ras
     input  job_err_t                   i_acc_err,
     input  logic                       i_post_err_valid,
     input  job_err_t                   i_post_err,
-    input  logic                       i_rdma_stray,
-    input  logic                       i_wdma_stray,
     output logic      [   NUM_CTX-1:0] o_ctx_abort,
     output logic      [   NUM_CTX-1:0] o_ctx_release,
     output logic                       o_final_valid,
@@ -62,8 +60,7 @@ module abx_ras
     output logic                       o_log_valid,
     input  logic                       i_log_ready,
     output err_log_t                   o_log,
-    output logic                       o_cnt_retry,
-    output logic                       o_cnt_stray
+    output logic                       o_cnt_retry
 );
 
   // The job table and queue configuration carry fields for the other units
@@ -248,14 +245,11 @@ module abx_ras
       .i_ring_qerr      (i_ring_qerr),
       .i_cmpl_qerr_valid(i_cmpl_qerr_valid),
       .i_cmpl_qerr      (i_cmpl_qerr),
-      .i_rdma_stray     (i_rdma_stray),
-      .i_wdma_stray     (i_wdma_stray),
       .i_clear          (o_q_clear),
       .i_release_held   (o_q_stop & i_q_cmpl_idle),
       .o_log_valid      (o_log_valid),
       .i_log_ready      (i_log_ready),
       .o_log            (o_log),
-      .o_cnt_stray      (o_cnt_stray),
       .o_last_error     (last_error),
       .o_drained        (log_drained)
   );

@@ -18,14 +18,11 @@ module abx_ras_log
     input  q_err_t                         i_ring_qerr,
     input  logic                           i_cmpl_qerr_valid,
     input  q_err_t                         i_cmpl_qerr,
-    input  logic                           i_rdma_stray,
-    input  logic                           i_wdma_stray,
     input  logic     [NUM_QUEUES-1:0]      i_clear,
     input  logic     [NUM_QUEUES-1:0]      i_release_held,
     output logic                           o_log_valid,
     input  logic                           i_log_ready,
     output err_log_t                       o_log,
-    output logic                           o_cnt_stray,
     output logic     [NUM_QUEUES-1:0][7:0] o_last_error,
     output logic     [NUM_QUEUES-1:0]      o_drained
 );
@@ -36,7 +33,6 @@ module abx_ras_log
   localparam int unsigned LIST_DEPTH = NUM_QUEUES * SLOTS;
   localparam int unsigned RING_FAULT_DEPTH = (NUM_QUEUES > 2) ? NUM_QUEUES : 2;
   localparam int unsigned CMPL_FAULT_DEPTH = 4;
-  localparam int unsigned STRAY_W = 16;
   localparam int unsigned LOG_W = $bits(err_log_t);
 
   typedef struct packed {
@@ -255,54 +251,24 @@ module abx_ras_log
       .o_count(unused_cmpl_count)
   );
 
-  // Stray responses, counted until their entries go out
-  logic [STRAY_W-1:0] stray_r_count_r;
-  logic [STRAY_W-1:0] stray_b_count_r;
-  logic stray_r_take;
-  logic stray_b_take;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stray_r_count_r <= '0;
-      stray_b_count_r <= '0;
-    end else begin
-      stray_r_count_r <= stray_r_count_r + STRAY_W'(i_rdma_stray) - STRAY_W'(stray_r_take);
-      stray_b_count_r <= stray_b_count_r + STRAY_W'(i_wdma_stray) - STRAY_W'(stray_b_take);
-    end
-  end
-
-  // Output register: completion events, ring faults, jobs, then strays
+  // Output register: completion events, ring faults, then jobs
   logic out_valid_r;
-  logic out_stray_r;
   err_log_t out_r;
   logic load;
   logic faults;
-  err_log_t stray_entry;
 
   assign load = !out_valid_r || i_log_ready;
   assign faults = ring_fault_valid || cmpl_fault_valid;
   assign cmpl_fault_take = load && cmpl_fault_valid;
   assign ring_fault_take = load && !cmpl_fault_valid && ring_fault_valid;
   assign job_take = load && !faults && job_valid_r;
-  assign stray_b_take = load && !faults && !job_valid_r && stray_b_count_r != '0;
-  assign stray_r_take = load && !faults && !job_valid_r && stray_b_count_r == '0 &&
-      stray_r_count_r != '0;
-
-  // The response ID is not reported with a stray, so HEAD carries only the channel bit
-  always_comb begin
-    stray_entry = '0;
-    stray_entry.code = LOG_STRAY_RESPONSE;
-    stray_entry.head = {11'd0, stray_b_take, 4'd0};
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      out_stray_r <= 1'b0;
       out_r <= '0;
     end else if (load) begin
-      out_valid_r <= ring_fault_take || cmpl_fault_take || job_take || stray_b_take || stray_r_take;
-      out_stray_r <= stray_b_take || stray_r_take;
+      out_valid_r <= ring_fault_take || cmpl_fault_take || job_take;
       if (cmpl_fault_take) begin
         out_r <= err_log_t'(cmpl_fault_bits);
       end else if (ring_fault_take) begin
@@ -312,15 +278,12 @@ module abx_ras_log
         out_r.head <= job_head_r;
         out_r.code <= job_entry.code;
         out_r.addr <= job_entry.addr;
-      end else begin
-        out_r <= stray_entry;
       end
     end
   end
 
   assign o_log_valid = out_valid_r;
   assign o_log = out_r;
-  assign o_cnt_stray = out_valid_r && i_log_ready && out_stray_r;
 
   // Latest logged code per queue
   logic [NUM_QUEUES-1:0][7:0] last_error_r;
@@ -332,7 +295,7 @@ module abx_ras_log
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         if (i_clear[q]) begin
           last_error_r[q] <= '0;
-        end else if (out_valid_r && i_log_ready && !out_stray_r && out_r.qid == qid_t'(q)) begin
+        end else if (out_valid_r && i_log_ready && out_r.qid == qid_t'(q)) begin
           last_error_r[q] <= out_r.code;
         end
       end
@@ -345,7 +308,7 @@ module abx_ras_log
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_drained
     assign o_drained[q] = count_r[q] == '0 && !(job_valid_r && job_qid_r == qid_t'(q)) &&
         !ring_fault_valid && !cmpl_fault_valid &&
-        !(out_valid_r && !out_stray_r && out_r.qid == qid_t'(q));
+        !(out_valid_r && out_r.qid == qid_t'(q));
   end
 
 `ifndef SYNTHESIS
@@ -362,8 +325,6 @@ module abx_ras_log
   // Fault events always find room
   assert property (i_ring_qerr_valid |-> ring_fault_room);
   assert property (i_cmpl_qerr_valid |-> cmpl_fault_room);
-  assert property (!(stray_r_count_r == '1 && i_rdma_stray));
-  assert property (!(stray_b_count_r == '1 && i_wdma_stray));
   // The output holds until taken
   assert property (o_log_valid && !i_log_ready |=> o_log_valid && $stable(o_log));
 `endif

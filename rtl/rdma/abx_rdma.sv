@@ -42,7 +42,8 @@ module abx_rdma
     output job_err_t                      o_err,
     output logic         [NUM_QUEUES-1:0] o_q_busy,
     output logic         [   NUM_CTX-1:0] o_ctx_idle,
-    output logic                          o_stray
+    output logic                          o_stray,
+    output logic         [  AXI_ID_W-1:0] o_stray_id
 );
 
   localparam int unsigned AR_W = AXI_ID_W + ADDR_LINE_W + 8 + QUEUE_W;
@@ -165,7 +166,8 @@ module abx_rdma
       .i_ctx_abort  (i_ctx_abort),
       .i_q_kill     (i_q_kill),
       .o_q_entries  (q_entries),
-      .o_stray      (o_stray)
+      .o_stray      (o_stray),
+      .o_stray_id   (o_stray_id)
   );
 
   abx_rdma_resp u_resp (

@@ -38,7 +38,8 @@ module abx_rdma_track
     input  logic         [    NUM_CTX-1:0]             i_ctx_abort,
     input  logic         [ NUM_QUEUES-1:0]             i_q_kill,
     output logic         [ NUM_QUEUES-1:0]             o_q_entries,
-    output logic                                       o_stray
+    output logic                                       o_stray,
+    output logic         [   AXI_ID_W-1:0]             o_stray_id
 );
 
   // Entry flags
@@ -96,6 +97,7 @@ module abx_rdma_track
   rd_entry_t                   s1_entry;
   logic                        s1_retire;
   logic                        stray_r;
+  logic      [   AXI_ID_W-1:0] stray_id_r;
 
   // Pick the lowest free entry
   abx_prio_enc #(
@@ -208,6 +210,7 @@ module abx_rdma_track
       beat_r <= '0;
       s1_valid_r <= 1'b0;
       stray_r <= 1'b0;
+      stray_id_r <= '0;
     end else begin
       for (int e = 0; e < RD_ENTRIES; e++) begin
         if (valid_r[e] && (i_q_kill[qid_r[e]] || (!ring_r[e] && i_ctx_abort[ctx_r[e]]))) begin
@@ -236,6 +239,7 @@ module abx_rdma_track
 
       s1_valid_r <= r_match;
       stray_r <= r_take && r_empty;
+      stray_id_r <= i_r_id;
     end
   end
 
@@ -318,8 +322,9 @@ module abx_rdma_track
 
   // Only the error bit of RRESP matters, EXOKAY counts as OKAY
   logic unused;
-  assign unused  = ^{free_onehot, i_r_resp[0], burst.drop, burst.req_last};
+  assign unused = ^{free_onehot, i_r_resp[0], burst.drop, burst.req_last};
   assign o_stray = stray_r;
+  assign o_stray_id = stray_id_r;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_q_entries
     assign o_q_entries[q] = q_count_r[q] != '0;

@@ -13,10 +13,13 @@ module abx_spad
     output logic    [SP_PORTS-1:0] o_rsp_valid,
     output sp_rsp_t [SP_PORTS-1:0] o_rsp,
     input  logic                   i_scrub_en,
-    input  logic    [        15:0] i_scrub_interval,
+    input  logic    [        23:0] i_scrub_interval,
     output logic                   o_scrub_pass,
+    output logic                   o_scrub_corr,
+    output logic                   o_scrub_uncorr,
     output logic                   o_ecc_corr,
-    output logic                   o_ecc_uncorr
+    output logic                   o_ecc_uncorr,
+    output logic                   o_ready
 );
 
   localparam bank_index_t LAST_INDEX = bank_index_t'(BANK_LINES - 1);
@@ -210,6 +213,27 @@ module abx_spad
       .o_pulse(o_ecc_uncorr)
   );
 
+  // Count the scrubber's own findings apart
+  abx_spad_event #(
+      .EVENTS(CW_PER_LINE)
+  ) u_scrub_corr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_event(corr_events[SCRUB*CW_PER_LINE+:CW_PER_LINE]),
+      .o_pulse(o_scrub_corr)
+  );
+
+  abx_spad_event #(
+      .EVENTS(CW_PER_LINE)
+  ) u_scrub_uncorr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_event(uncorr_events[SCRUB*CW_PER_LINE+:CW_PER_LINE]),
+      .o_pulse(o_scrub_uncorr)
+  );
+
+  assign o_ready = ready_r && i_rst_n;
+
   // Drive the ports
   for (genvar port = 0; port < SP_PORTS; port++) begin : g_out
     assign o_req_ready[port]     = ready[port] && i_rst_n;
@@ -219,9 +243,9 @@ module abx_spad
     assign o_rsp[port].poison    = rsp_uncorrectable[port] != '0;
   end
 
-  // The scrubber acts on its grant and its corrected codewords only
+  // The scrubber acts on its grant only
   logic unused_scrub;
-  assign unused_scrub = ready[SCRUB] ^ (^rsp_uncorrectable[SCRUB]);
+  assign unused_scrub = ready[SCRUB];
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

@@ -9,11 +9,11 @@ module abx_spad_scrub
   import abx_pkg::*;
   import abx_spad_pkg::*;
 (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic        i_enable,
-    input logic        i_scrub_en,
-    input logic [15:0] i_interval,
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_enable,
+    input logic                        i_scrub_en,
+    input logic [SCRUB_INTERVAL_W-1:0] i_interval,
 
     // Read request
     output logic       o_valid,
@@ -40,10 +40,10 @@ module abx_spad_scrub
 
   localparam line_addr_t LAST_LINE = line_addr_t'(SPAD_LINES - 1);
 
-  line_addr_t        position_r;
-  logic       [15:0] since_r;
-  logic              pass_r;
-  bank_t             read_bank;
+  line_addr_t                        position_r;
+  logic       [SCRUB_INTERVAL_W-1:0] since_r;
+  logic                              pass_r;
+  bank_t                             read_bank;
 
   assign read_bank = bank_of(position_r);
 
@@ -57,7 +57,7 @@ module abx_spad_scrub
       since_r    <= '0;
     end else if (i_grant) begin
       position_r <= position_r + 1'b1;
-      since_r    <= 16'd1;
+      since_r    <= SCRUB_INTERVAL_W'(1);
     end else if (since_r != '1) begin
       since_r <= since_r + 1'b1;
     end

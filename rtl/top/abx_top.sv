@@ -100,10 +100,12 @@ module abx_top
   logic                             cnt_ecc_uncorr;
   logic                             cnt_cksum;
   logic                             cnt_retry;
-  logic                             cnt_stray;
+  logic                             cnt_scrub_corr;
+  logic                             cnt_scrub_uncorr;
   logic                             scrub_en;
-  logic      [15:0]                 scrub_interval;
+  logic      [SCRUB_INTERVAL_W-1:0] scrub_interval;
   logic                             scrub_pass;
+  logic                             spad_ready;
 
   // Job table and context lifecycle
   job_t      [NUM_CTX-1:0]          job;
@@ -164,12 +166,16 @@ module abx_top
   logic                             post_err_valid;
   job_err_t                         post_err;
   logic                             rdma_stray;
+  logic      [AXI_ID_W-1:0]         rdma_stray_id;
   logic                             wdma_stray;
+  logic      [AXI_ID_W-1:0]         wdma_stray_id;
 
   // Operand loads
   logic                             ld_valid;
   logic                             ld_ready;
   ld_req_t                          ld_req;
+  logic                             ld_open_valid;
+  logic                             ld_open_ready;
   logic                             ld_done_valid;
   logic      [LD_TAG_W-1:0]         ld_done_tag;
 
@@ -269,10 +275,16 @@ module abx_top
     .i_cnt_ecc_uncorr   (cnt_ecc_uncorr),
     .i_cnt_cksum        (cnt_cksum),
     .i_cnt_retry        (cnt_retry),
-    .i_cnt_stray        (cnt_stray),
+    .i_stray_r_valid    (rdma_stray),
+    .i_stray_r_id       (rdma_stray_id),
+    .i_stray_b_valid    (wdma_stray),
+    .i_stray_b_id       (wdma_stray_id),
+    .i_spad_ready       (spad_ready),
     .o_scrub_en         (scrub_en),
     .o_scrub_interval   (scrub_interval),
-    .i_scrub_pass       (scrub_pass)
+    .i_scrub_pass       (scrub_pass),
+    .i_cnt_scrub_corr   (cnt_scrub_corr),
+    .i_cnt_scrub_uncorr (cnt_scrub_uncorr)
   );
 
   // Queue lifecycle, watchdog and error aggregation
@@ -326,8 +338,6 @@ module abx_top
     .i_acc_err          (acc_err),
     .i_post_err_valid   (post_err_valid),
     .i_post_err         (post_err),
-    .i_rdma_stray       (rdma_stray),
-    .i_wdma_stray       (wdma_stray),
     .o_ctx_abort        (ctx_abort),
     .o_ctx_release      (ctx_release),
     .o_final_valid      (final_valid),
@@ -335,8 +345,7 @@ module abx_top
     .o_log_valid        (log_valid),
     .i_log_ready        (log_ready),
     .o_log              (log_entry),
-    .o_cnt_retry        (cnt_retry),
-    .o_cnt_stray        (cnt_stray)
+    .o_cnt_retry        (cnt_retry)
   );
 
   // Avail poller and chain walker
@@ -418,7 +427,7 @@ module abx_top
     .o_disp_take        (disp_take),
     .i_job              (job),
     .o_ld_valid         (ld_valid),
-    .i_ld_ready         (ld_ready),
+    .i_ld_ready         (ld_open_ready),
     .o_ld               (ld_req),
     .i_ld_done_valid    (ld_done_valid),
     .i_ld_done_tag      (ld_done_tag),
@@ -438,6 +447,10 @@ module abx_top
     .o_err_valid        (seq_err_valid),
     .o_err              (seq_err)
   );
+
+  // Hold operand loads until the scratchpad clear has ended
+  assign ld_open_valid = ld_valid && spad_ready;
+  assign ld_open_ready = ld_ready && spad_ready;
 
   // Read engine
   abx_rdma u_rdma (
@@ -464,7 +477,7 @@ module abx_top
     .i_ring_req         (ring_rd_req),
     .o_ring_rsp_valid   (ring_rsp_valid),
     .o_ring_rsp         (ring_rsp),
-    .i_ld_valid         (ld_valid),
+    .i_ld_valid         (ld_open_valid),
     .o_ld_ready         (ld_ready),
     .i_ld               (ld_req),
     .o_ld_done_valid    (ld_done_valid),
@@ -478,7 +491,8 @@ module abx_top
     .o_err              (rdma_err),
     .o_q_busy           (q_rd_busy),
     .o_ctx_idle         (rdma_ctx_idle),
-    .o_stray            (rdma_stray)
+    .o_stray            (rdma_stray),
+    .o_stray_id         (rdma_stray_id)
   );
 
   // Write engine
@@ -527,7 +541,8 @@ module abx_top
     .o_q_busy           (q_wr_busy),
     .o_err_valid        (wdma_err_valid),
     .o_err              (wdma_err),
-    .o_stray            (wdma_stray)
+    .o_stray            (wdma_stray),
+    .o_stray_id         (wdma_stray_id)
   );
 
   // Scratchpad
@@ -542,8 +557,11 @@ module abx_top
     .i_scrub_en         (scrub_en),
     .i_scrub_interval   (scrub_interval),
     .o_scrub_pass       (scrub_pass),
+    .o_scrub_corr       (cnt_scrub_corr),
+    .o_scrub_uncorr     (cnt_scrub_uncorr),
     .o_ecc_corr         (cnt_ecc_corr),
-    .o_ecc_uncorr       (cnt_ecc_uncorr)
+    .o_ecc_uncorr       (cnt_ecc_uncorr),
+    .o_ready            (spad_ready)
   );
 
   // Operand feeder

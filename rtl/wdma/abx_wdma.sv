@@ -49,7 +49,8 @@ module abx_wdma
     output logic     [  NUM_QUEUES-1:0] o_q_busy,
     output logic                        o_err_valid,
     output job_err_t                    o_err,
-    output logic                        o_stray
+    output logic                        o_stray,
+    output logic     [    AXI_ID_W-1:0] o_stray_id
 );
 
   localparam int unsigned AW_W = AXI_ID_W + ADDR_LINE_W + 8 + QUEUE_W;
@@ -217,7 +218,8 @@ module abx_wdma
       .o_q_busy         (o_q_busy),
       .o_err_valid      (o_err_valid),
       .o_err            (o_err),
-      .o_stray          (o_stray)
+      .o_stray          (o_stray),
+      .o_stray_id       (o_stray_id)
   );
 
   abx_wdma_wsend u_wsend (

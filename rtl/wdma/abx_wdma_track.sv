@@ -48,7 +48,8 @@ module abx_wdma_track
     output logic       [ NUM_QUEUES-1:0] o_q_busy,
     output logic                         o_err_valid,
     output job_err_t                     o_err,
-    output logic                         o_stray
+    output logic                         o_stray,
+    output logic       [   AXI_ID_W-1:0] o_stray_id
 );
 
   localparam int unsigned CTX_CNT_W = PEND_CNT_W;
@@ -105,6 +106,7 @@ module abx_wdma_track
   logic                                             s1_cw;
   logic                                             s1_d;
   logic                                             stray_r;
+  logic     [         AXI_ID_W-1:0]                 stray_id_r;
 
   logic                                             cwr_valid_r;
   cw_rsp_t                                          cwr_r;
@@ -204,6 +206,7 @@ module abx_wdma_track
       id_count_r <= '0;
       s1_valid_r <= 1'b0;
       stray_r <= 1'b0;
+      stray_id_r <= '0;
     end else begin
       if (s1_valid_r) begin
         valid_r[s1_idx_r] <= 1'b0;
@@ -220,6 +223,7 @@ module abx_wdma_track
       end
       s1_valid_r <= b_match;
       stray_r <= b_take && b_empty;
+      stray_id_r <= i_b_id;
     end
   end
 
@@ -434,6 +438,7 @@ module abx_wdma_track
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
   assign o_stray = stray_r;
+  assign o_stray_id = stray_id_r;
 
   // Only the error bit of BRESP matters, EXOKAY counts as OKAY
   logic unused;

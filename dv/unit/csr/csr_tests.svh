@@ -26,7 +26,7 @@ task automatic test_reset_values();
       expect_read(16'(page * 'h1000 + offset), 0, $sformatf("page %0d offset %h", page, offset));
     end
   end
-  check(scrub_en == 1'b1 && scrub_interval == 16'h1000, "scrub outputs at reset");
+  check(scrub_en == 1'b1 && scrub_interval == 24'h1000, "scrub outputs at reset");
   check(quiesce == 1'b0 && irq == '0 && q_doorbell == '0 && q_reset_req == '0,
         "control outputs at reset");
   for (int q = 0; q < NQ; q++) begin
@@ -79,9 +79,9 @@ task automatic test_access_types();
   check(scrub_en == 1'b1, "scrub enable set");
   wr(G_SCRUB_CTRL, 32'h0000_0500);
   expect_read(G_SCRUB_CTRL, 32'h0000_0500, "SCRUB_CTRL small interval");
-  check(scrub_en == 1'b0 && scrub_interval == 16'd16, "an interval below 16 acts as 16");
+  check(scrub_en == 1'b0 && scrub_interval == 24'd16, "an interval below 16 acts as 16");
   wr(G_SCRUB_CTRL, 32'h0012_3401);
-  check(scrub_en == 1'b1 && scrub_interval == 16'h1234, "scrub interval passed on");
+  check(scrub_en == 1'b1 && scrub_interval == 24'h1234, "scrub interval passed on");
   wr(G_SCRUB_CTRL, 32'h0010_0001);
 
   // Write-only globals read zero
@@ -202,34 +202,44 @@ task automatic pulse_counter(int which, int n);
       1: cnt_ecc_uncorr = 1'b1;
       2: cnt_cksum = 1'b1;
       3: cnt_retry = 1'b1;
-      4: cnt_stray = 1'b1;
+      4: begin
+        stray_r_valid = 1'b1;
+        stray_r_id = AXI_ID_W'($urandom);
+      end
+      6: cnt_scrub_corr = 1'b1;
+      7: cnt_scrub_uncorr = 1'b1;
       default: scrub_pass = 1'b1;
     endcase
     step();
-    {cnt_ecc_corr, cnt_ecc_uncorr, cnt_cksum, cnt_retry, cnt_stray, scrub_pass} = '0;
+    {cnt_ecc_corr, cnt_ecc_uncorr, cnt_cksum, cnt_retry, stray_r_valid, scrub_pass} = '0;
+    {cnt_scrub_corr, cnt_scrub_uncorr} = '0;
     step($urandom_range(0, 2));
   end
 endtask
 
 // Read-clear counters and the scrub sweep count
 task automatic test_counters();
-  bit [15:0] offsets[5] = '{
+  bit [15:0] offsets[8] = '{
       G_ECC_CORRECTED,
       G_ECC_UNCORRECTABLE,
       G_CSUM_MISMATCH,
       G_TILE_RETRY,
-      G_STRAY_RESPONSE
+      G_STRAY_RESPONSE,
+      G_SCRUB_COUNT,
+      G_SCRUB_CORRECTED,
+      G_SCRUB_UNCORRECTABLE
   };
   begin_test("counters");
   block_reset();
-  for (int which = 0; which < 5; which++) begin
+  for (int which = 0; which < 8; which++) begin
     int n = $urandom_range(1, 40);
+    if (which == 5) continue;
     pulse_counter(which, n);
     expect_read(offsets[which], 32'(n), $sformatf("counter %h after %0d events", offsets[which], n
                 ));
     expect_read(offsets[which], 0, $sformatf("counter %h after its read", offsets[which]));
-    for (int other = 0; other < 5; other++) begin
-      if (other != which) expect_read(offsets[other], 0, "other counters untouched");
+    for (int other = 0; other < 8; other++) begin
+      if (other != which && other != 5) expect_read(offsets[other], 0, "other counters untouched");
     end
   end
   begin
@@ -910,7 +920,7 @@ task automatic test_error_log();
   // LAST_ERROR follows the queue's latest entry, also one dropped, never a stray
   push_log('{qid: qid_t'(q), head: 16'd1, code: 8'h17, addr: 64'h0});
   expect_read(qpage(q, Q_STATUS), 32'h17 << 8, "LAST_ERROR from a job entry");
-  push_log('{qid: qid_t'(0), head: 16'h0013, code: 8'h25, addr: 64'h0});
+  pulse_stray(1'b1, 4'h3);
   expect_read(qpage(q, Q_STATUS), 32'h17 << 8, "a stray does not change LAST_ERROR");
   wr(qpage(q, Q_DESC_LO), 32'h40);
   wr(qpage(q, Q_SIZE), 32'd3);
@@ -1133,5 +1143,204 @@ task automatic test_random_traffic();
   end
   wr(qpage(q, Q_IRQ_CTRL), 32'h0);
   wr(G_SCRUB_CTRL, 32'h0010_0001);
+  end_test();
+endtask
+
+// Pulse one stray response on the read (0) or write (1) channel
+task automatic pulse_stray(bit write, bit [AXI_ID_W-1:0] id);
+  if (write) begin
+    stray_b_valid = 1'b1;
+    stray_b_id = id;
+  end else begin
+    stray_r_valid = 1'b1;
+    stray_r_id = id;
+  end
+  step();
+  {stray_r_valid, stray_b_valid} = '0;
+endtask
+
+function automatic err_log_t stray_entry(bit write, bit [AXI_ID_W-1:0] id);
+  return '{qid: '0, head: {11'd0, write, 4'(id)}, code: LOG_STRAY_RESPONSE, addr: 64'h0};
+endfunction
+
+// Stray responses: one entry with channel and ID, and one count, each
+task automatic test_stray();
+  err_log_t want[$];
+  int q = $urandom_range(0, NQ - 1);
+  begin_test("stray");
+  block_reset();
+
+  // One on each channel
+  pulse_stray(1'b0, 4'h5);
+  pulse_stray(1'b1, 4'hA);
+  expect_entry(stray_entry(1'b0, 4'h5), "read stray");
+  wr(G_ERR_POP, 32'h0);
+  expect_entry(stray_entry(1'b1, 4'hA), "write stray");
+  wr(G_ERR_POP, 32'h0);
+  expect_read(G_STRAY_RESPONSE, 32'd2, "two strays counted");
+  expect_read(qpage(q, Q_STATUS), 32'h0, "a stray belongs to no queue");
+
+  // Both channels, an upstream entry and an own event in one cycle
+  wr(qpage(q, Q_SIZE), 32'd3);
+  fork
+    wr(qpage(q, Q_CTRL), 32'h1);
+    begin
+      while (!dut.queue_event[q]) step();
+      log_entry = '{qid: qid_t'(q), head: 16'h0042, code: 8'h17, addr: 64'h99};
+      log_valid = 1'b1;
+      stray_r_valid = 1'b1;
+      stray_r_id = 4'hF;
+      stray_b_valid = 1'b1;
+      stray_b_id = 4'h0;
+      step();
+      check(log_hs, "upstream entry taken beside the strays");
+      {log_valid, stray_r_valid, stray_b_valid} = '0;
+    end
+  join
+  want = '{
+      '{qid: qid_t'(q), head: 16'h0, code: LOG_ENABLE_FAILED, addr: 64'h0},
+      '{qid: qid_t'(q), head: 16'h0042, code: 8'h17, addr: 64'h99},
+      stray_entry(1'b1, 4'h0),
+      stray_entry(1'b0, 4'hF)
+  };
+  expect_read(G_ERR_OVERFLOW, 32'd0, "four events in one cycle all placed");
+  foreach (want[i]) begin
+    expect_entry(want[i], $sformatf("entry %0d of the shared cycle", i));
+    wr(G_ERR_POP, 32'h0);
+  end
+  expect_read(G_ERR_INFO, 32'h0, "log empty");
+  expect_read(G_STRAY_RESPONSE, 32'd2, "strays of one cycle counted on both channels");
+
+  // A burst of stray beats on a log with two places left
+  for (int i = 0; i < 14; i++) push_log('{qid: '0, head: 16'(i), code: 8'h01, addr: 64'h0});
+  stray_r_valid = 1'b1;
+  for (int i = 0; i < 20; i++) begin
+    stray_r_id = 4'(i);
+    step();
+  end
+  stray_r_valid = 1'b0;
+  expect_read(G_STRAY_RESPONSE, 32'd20, "every stray beat counted");
+  expect_read(G_ERR_OVERFLOW, 32'd18, "strays beyond the log counted as dropped");
+  for (int i = 0; i < 14; i++) wr(G_ERR_POP, 32'h0);
+  expect_entry(stray_entry(1'b0, 4'h0), "first stray of the burst");
+  wr(G_ERR_POP, 32'h0);
+  expect_entry(stray_entry(1'b0, 4'h1), "second stray of the burst");
+  wr(G_ERR_POP, 32'h0);
+  expect_read(G_ERR_INFO, 32'h0, "log empty after the burst");
+  end_test();
+endtask
+
+// STATUS.SPAD_READY follows the scratchpad clear
+task automatic test_spad_ready();
+  begin_test("spad_ready");
+  block_reset();
+  expect_read(G_STATUS, 32'h1, "SPAD_READY low while the scratchpad clears");
+  setup_queue(0);
+  expect_read(qpage(0, Q_STATUS), ST_ENABLED, "a queue can be enabled during the clear");
+  spad_ready = 1'b1;
+  expect_read(G_STATUS, 32'h3, "SPAD_READY high after the clear");
+  idle = 1'b0;
+  expect_read(G_STATUS, 32'h2, "SPAD_READY beside a busy block");
+  idle = 1'b1;
+  block_reset();
+  expect_read(G_STATUS, 32'h1, "SPAD_READY low again after a block reset");
+  end_test();
+endtask
+
+// The scrub interval takes every value of its 24-bit field
+task automatic test_scrub_interval();
+  bit [23:0] values[5] = '{24'hFF_FFFF, 24'h01_0000, 24'h00_0010, 24'h00_000F, 24'h80_0001};
+  begin_test("scrub_interval");
+  block_reset();
+  foreach (values[i]) begin
+    bit [23:0] acts = (values[i] < 24'd16) ? 24'd16 : values[i];
+    wr(G_SCRUB_CTRL, {values[i], 8'h01});
+    expect_read(G_SCRUB_CTRL, {values[i], 8'h01}, $sformatf("SCRUB_CTRL %h", values[i]));
+    check(scrub_en && scrub_interval == acts, $sformatf(
+          "interval %h reaches the scrubber as %h, expected %h", values[i], scrub_interval, acts));
+  end
+  wr(G_SCRUB_CTRL, 32'hFFFF_FFFE);
+  expect_read(G_SCRUB_CTRL, 32'hFFFF_FF00, "SCRUB_CTRL keeps only its fields");
+  check(!scrub_en, "scrubbing off");
+  end_test();
+endtask
+
+// An acknowledgement racing a completion keeps the completion
+task automatic test_ack_race();
+  int q = $urandom_range(0, NQ - 1);
+  begin_test("ack_race");
+  block_reset();
+  wr(qpage(q, Q_IRQ_CTRL), 32'h0001_0001);
+  wr(qpage(q, Q_IRQ_TIMER), 32'd5000);
+  complete(q, 2);
+  step(4);
+  check(irq[q], "interrupt at the threshold");
+
+  // Acknowledge far more than pending while one completion lands as the write takes effect
+  awvalid = 1'b1;
+  awaddr  = qpage(q, Q_IRQ_ACK);
+  wvalid  = 1'b1;
+  wdata   = 32'h0000_FFFF;
+  wstrb   = 4'hF;
+  bready  = 1'b1;
+  do step(); while (!(aw_hs && w_hs));
+  {awvalid, wvalid} = '0;
+  q_done_count[q] = 3'd1;
+  q_done_valid[q] = 1'b1;
+  step();
+  q_done_valid[q] = 1'b0;
+  while (!b_hs) step();
+  bready = 1'b0;
+  expect_read(qpage(q, Q_IRQ_STATUS), 32'h0004_0001,
+              "the racing completion stays pending, IRQ set");
+  check(irq[q], "the interrupt stays up for the racing completion");
+
+  // A later acknowledgement of one lowers it
+  wr(qpage(q, Q_IRQ_ACK), 32'd1);
+  step(4);
+  check(!irq[q], "interrupt falls on the acknowledgement");
+  expect_read(qpage(q, Q_IRQ_STATUS), 32'h0, "nothing pending");
+
+  // An acknowledgement with nothing racing clears the count exactly
+  complete(q, 3);
+  wr(qpage(q, Q_IRQ_ACK), 32'h0000_FFFF);
+  expect_read(qpage(q, Q_IRQ_STATUS), 32'h0, "acknowledging more than pending stops at zero");
+  step(4);
+  check(!irq[q], "no interrupt after a full acknowledgement");
+  end_test();
+endtask
+
+// Doorbells and enables while a queue reset runs, and in the cycle the reset is written
+task automatic test_doorbell_reset();
+  int q = $urandom_range(0, NQ - 1);
+  int rings_before;
+  begin_test("doorbell_reset");
+  block_reset();
+  setup_queue(q);
+  rings_before = doorbells[q];
+
+  // A doorbell in the cycle after RESET is written is dropped
+  fork
+    wr(qpage(q, Q_CTRL), 32'h2);
+    begin
+      while (!q_reset_req[q]) step();
+      wr(qpage(q, Q_DOORBELL), 32'h1);
+    end
+  join
+  check(doorbells[q] == rings_before, "doorbells during a reset are dropped");
+  wr(qpage(q, Q_CTRL), 32'h1);
+  check(m_state[q] == M_RESETTING, "enable written while the reset runs");
+  check(!q_cfg[q].enable, "enable during a reset ignored");
+  while (!m_reset_done[q]) step();
+  step(2);
+  expect_read(qpage(q, Q_STATUS), ST_RESET_DONE, "RESET_DONE only");
+  check(doorbells[q] == rings_before, "no doorbell leaks out of the reset");
+
+  // After the reset a doorbell needs a new enable
+  wr(qpage(q, Q_DOORBELL), 32'h1);
+  check(doorbells[q] == rings_before, "doorbell to the reset queue dropped");
+  wr(qpage(q, Q_CTRL), 32'h1);
+  step(2);
+  check(doorbells[q] == rings_before + 1, "the enable after the reset rings once");
   end_test();
 endtask

@@ -28,6 +28,8 @@ module tb_csr;
   localparam bit [15:0] G_STRAY_RESPONSE = 16'h050;
   localparam bit [15:0] G_SCRUB_CTRL = 16'h060;
   localparam bit [15:0] G_SCRUB_COUNT = 16'h064;
+  localparam bit [15:0] G_SCRUB_CORRECTED = 16'h068;
+  localparam bit [15:0] G_SCRUB_UNCORRECTABLE = 16'h06C;
 
   localparam bit [15:0] Q_DESC_LO = 16'h000;
   localparam bit [15:0] Q_DESC_HI = 16'h004;
@@ -122,10 +124,16 @@ module tb_csr;
   logic cnt_ecc_uncorr = 1'b0;
   logic cnt_cksum = 1'b0;
   logic cnt_retry = 1'b0;
-  logic cnt_stray = 1'b0;
+  logic stray_r_valid = 1'b0;
+  logic [AXI_ID_W-1:0] stray_r_id = '0;
+  logic stray_b_valid = 1'b0;
+  logic [AXI_ID_W-1:0] stray_b_id = '0;
+  logic spad_ready = 1'b0;
   logic scrub_en;
-  logic [15:0] scrub_interval;
+  logic [23:0] scrub_interval;
   logic scrub_pass = 1'b0;
+  logic cnt_scrub_corr = 1'b0;
+  logic cnt_scrub_uncorr = 1'b0;
 
   abx_csr dut (
       .i_clk            (clk),
@@ -170,10 +178,16 @@ module tb_csr;
       .i_cnt_ecc_uncorr (cnt_ecc_uncorr),
       .i_cnt_cksum      (cnt_cksum),
       .i_cnt_retry      (cnt_retry),
-      .i_cnt_stray      (cnt_stray),
+      .i_stray_r_valid  (stray_r_valid),
+      .i_stray_r_id     (stray_r_id),
+      .i_stray_b_valid  (stray_b_valid),
+      .i_stray_b_id     (stray_b_id),
+      .i_spad_ready     (spad_ready),
       .o_scrub_en       (scrub_en),
       .o_scrub_interval (scrub_interval),
-      .i_scrub_pass     (scrub_pass)
+      .i_scrub_pass     (scrub_pass),
+      .i_cnt_scrub_corr (cnt_scrub_corr),
+      .i_cnt_scrub_uncorr(cnt_scrub_uncorr)
   );
 
   // Handshakes seen at each rising edge
@@ -406,6 +420,7 @@ module tb_csr;
   task automatic block_reset(int cycles = 6);
     step();
     rst_n = 1'b0;
+    spad_ready = 1'b0;
     step(cycles);
     rst_n = 1'b1;
     step();
@@ -453,6 +468,11 @@ module tb_csr;
     test_first_cycle();
     test_reset_mid_transfer();
     test_random_traffic();
+    test_stray();
+    test_spad_ready();
+    test_scrub_interval();
+    test_ack_race();
+    test_doorbell_reset();
     $display("tb_csr: %0d tests passed, %0d failed", passes, fails);
     $display("DONE tb_csr");
     $finish;

@@ -561,30 +561,19 @@ task automatic test_ring_fault();
   end_test();
 endtask
 
-// Stray responses, retries and a slow log
+// Retries and a slow log
 task automatic test_log_sources();
-  int r_seen = 0;
-  int b_seen = 0;
   int sent = 0;
   begin_test("log_sources");
   block_reset();
-  log_ready_pct  = 30;
-  inj_rdma_stray = 7;
-  inj_wdma_stray = 4;
+  log_ready_pct = 30;
   for (int i = 0; i < 6; i++) begin
     inj_retry = NC'($urandom);
     for (int c = 0; c < NC; c++) sent += int'(inj_retry[c]);
     step();
   end
   step(200);
-  foreach (log_seen[k]) begin
-    check(log_seen[k].code == LOG_STRAY_RESPONSE && log_seen[k].qid == '0 && log_seen[k].addr == '0,
-          "stray entry fields");
-    if (log_seen[k].head == 16'h0010) b_seen++;
-    if (log_seen[k].head == 16'h0000) r_seen++;
-  end
-  check(r_seen == 7 && b_seen == 4, $sformatf("%0d R and %0d B strays logged", r_seen, b_seen));
-  check(stray_counted == 11, $sformatf("%0d strays counted", stray_counted));
+  check(log_seen.size() == 0, $sformatf("%0d log entries from retries alone", log_seen.size()));
   check(retry_counted == sent, $sformatf("%0d of %0d retries counted", retry_counted, sent));
 
   // Job entries wait behind a stalled log and keep their order

@@ -62,8 +62,6 @@ module tb_ras;
   q_err_t ring_qerr = '0;
   logic cmpl_qerr_valid = 1'b0;
   q_err_t cmpl_qerr = '0;
-  logic rdma_stray = 1'b0;
-  logic wdma_stray = 1'b0;
   logic [NC-1:0] ctx_abort;
   logic [NC-1:0] ctx_release;
   logic final_valid;
@@ -72,7 +70,6 @@ module tb_ras;
   logic log_ready = 1'b1;
   err_log_t log_entry;
   logic cnt_retry;
-  logic cnt_stray;
 
   abx_ras dut (
       .i_clk            (clk),
@@ -124,8 +121,6 @@ module tb_ras;
       .i_acc_err        (err[U_ACC]),
       .i_post_err_valid (err_valid[U_POST]),
       .i_post_err       (err[U_POST]),
-      .i_rdma_stray     (rdma_stray),
-      .i_wdma_stray     (wdma_stray),
       .o_ctx_abort      (ctx_abort),
       .o_ctx_release    (ctx_release),
       .o_final_valid    (final_valid),
@@ -133,8 +128,7 @@ module tb_ras;
       .o_log_valid      (log_valid),
       .i_log_ready      (log_ready),
       .o_log            (log_entry),
-      .o_cnt_retry      (cnt_retry),
-      .o_cnt_stray      (cnt_stray)
+      .o_cnt_retry      (cnt_retry)
   );
 
   // Results, one PASS or FAIL line per test
@@ -260,8 +254,6 @@ module tb_ras;
   // Pulses requested by a test, driven by the next world step
   bit [UNITS-1:0] inj_valid = '0;
   job_err_t inj_err[UNITS];
-  int unsigned inj_rdma_stray = 0;
-  int unsigned inj_wdma_stray = 0;
   bit inj_ring_qerr = 0;
   q_err_t inj_ring_qerr_value;
   bit inj_cmpl_qerr = 0;
@@ -274,7 +266,6 @@ module tb_ras;
   // Log consumer
   err_log_t log_seen[$];
   int unsigned log_ready_pct = 100;
-  int unsigned stray_counted = 0;
   int unsigned retry_counted = 0;
   int unsigned retry_sent = 0;
 
@@ -384,8 +375,6 @@ module tb_ras;
     stored_valid = 1'b0;
     ring_qerr_valid = 1'b0;
     cmpl_qerr_valid = 1'b0;
-    rdma_stray = 1'b0;
-    wdma_stray = 1'b0;
 
     // Requested pulses
     for (int u = 0; u < UNITS; u++) begin
@@ -399,14 +388,6 @@ module tb_ras;
     inj_valid = '0;
     ctx_retry = inj_retry;
     inj_retry = '0;
-    if (inj_rdma_stray != 0) begin
-      rdma_stray = 1'b1;
-      inj_rdma_stray--;
-    end
-    if (inj_wdma_stray != 0) begin
-      wdma_stray = 1'b1;
-      inj_wdma_stray--;
-    end
     if (inj_ring_qerr) begin
       ring_qerr_valid = 1'b1;
       ring_qerr = inj_ring_qerr_value;
@@ -661,7 +642,6 @@ module tb_ras;
   task automatic observe_log();
     #1;
     if (log_valid && log_ready) log_seen.push_back(log_entry);
-    if (cnt_stray) stray_counted++;
   endtask
 
   function automatic bit budget_possible(int c);
@@ -702,7 +682,6 @@ module tb_ras;
     step(5);
     rst_n = 1'b1;
     step(2);
-    stray_counted = 0;
     retry_counted = 0;
     retry_sent = 0;
   endtask

@@ -49,10 +49,13 @@ module tb_spad;
   logic    [SP_PORTS-1:0] rsp_valid;
   sp_rsp_t [SP_PORTS-1:0] rsp;
   logic                   scrub_en;
-  logic    [        15:0] scrub_interval;
+  logic    [        23:0] scrub_interval;
   logic                   scrub_pass;
+  logic                   scrub_corr;
+  logic                   scrub_uncorr;
   logic                   ecc_corr;
   logic                   ecc_uncorr;
+  logic                   spad_ready;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -68,8 +71,11 @@ module tb_spad;
       .i_scrub_en      (scrub_en),
       .i_scrub_interval(scrub_interval),
       .o_scrub_pass    (scrub_pass),
+      .o_scrub_corr    (scrub_corr),
+      .o_scrub_uncorr  (scrub_uncorr),
       .o_ecc_corr      (ecc_corr),
-      .o_ecc_uncorr    (ecc_uncorr)
+      .o_ecc_uncorr    (ecc_uncorr),
+      .o_ready         (spad_ready)
   );
 
   // Reference memory and corruption state
@@ -96,6 +102,11 @@ module tb_spad;
   int                 reads_checked;
   int                 corr_pulses;
   int                 uncorr_pulses;
+  int                 scrub_corr_pulses;
+  int                 scrub_uncorr_pulses;
+  int                 scrub_grant_cycle;
+  int                 scrub_grant_gap;
+  int                 spad_ready_cycle;
   int                 scrub_passes;
   int                 last_pass_cycle;
   int                 pass_period;
@@ -400,6 +411,8 @@ module tb_spad;
     cycle++;
     if (!rst_n) begin
       if (req_ready != '0) report_error("ready while in reset");
+      if (spad_ready) report_error("SPAD_READY while in reset");
+      spad_ready_cycle = -1;
       if (rsp_valid != '0) report_error("response while in reset");
       for (int port = 0; port < SP_PORTS; port++) begin
         expq[port].delete();
@@ -419,6 +432,14 @@ module tb_spad;
       end
       if (ecc_corr) corr_pulses++;
       if (ecc_uncorr) uncorr_pulses++;
+      if (scrub_corr) scrub_corr_pulses++;
+      if (scrub_uncorr) scrub_uncorr_pulses++;
+      if (spad_ready && spad_ready_cycle < 0) spad_ready_cycle = cycle;
+      if (!spad_ready && spad_ready_cycle >= 0) report_error("SPAD_READY fell without a reset");
+      if (u_dut.u_scrub.i_grant) begin
+        scrub_grant_gap = cycle - scrub_grant_cycle;
+        scrub_grant_cycle = cycle;
+      end
       if (scrub_pass) begin
         scrub_passes++;
         pass_period = cycle - last_pass_cycle;
@@ -551,6 +572,9 @@ module tb_spad;
     check(clear_cycles >= BANK_LINES && clear_cycles <= BANK_LINES + 4, $sformatf(
           "%s: clear takes %0d cycles for %0d rows a bank", name, clear_cycles, BANK_LINES));
     check(clear_events == 0, $sformatf("%s: no response or ECC event during the clear", name));
+    check(spad_ready_cycle == ready_cycle, $sformatf(
+          "%s: SPAD_READY rises in cycle %0d, ports open in cycle %0d", name, spad_ready_cycle,
+          ready_cycle));
   endtask
 
   // Flip one bit of a codeword that holds no earlier upset
@@ -642,6 +666,8 @@ module tb_spad;
     // Run one full sweep as fast as the banks allow
     corr_before = corr_pulses;
     uncorr_before = uncorr_pulses;
+    scrub_corr_pulses = 0;
+    scrub_uncorr_pulses = 0;
     scrub_passes = 0;
     start = cycle;
     scrub_interval <= '0;
@@ -657,6 +683,11 @@ module tb_spad;
           corr_pulses - corr_before,
           uncorr_pulses - uncorr_before
           ));
+    check(scrub_corr_pulses == 4 && scrub_uncorr_pulses == 1, $sformatf(
+          "scrubber's own counts %0d corrected and %0d uncorrectable codewords",
+          scrub_corr_pulses,
+          scrub_uncorr_pulses
+          ));
 
     // Check the repair in the RAMs against the testbench encoder
     repaired = 1'b1;
@@ -669,12 +700,14 @@ module tb_spad;
     check(repaired, "scrubber wrote corrected codewords back");
     bd_peek(lines[3], cws[3], word);
     check(word === poisoned_word, "scrubber leaves an uncorrectable codeword alone");
+    scrub_corr_pulses = 0;
     for (int i = 0; i < 4; i++) read_line(i, lines[i], r);
     drain();
+    check(scrub_corr_pulses == 0, "port reads do not reach the scrubber's counts");
     phase_result("scrubbed lines read back");
 
     // Measure the sweep period at a set interval
-    scrub_interval <= 16'd5;
+    scrub_interval <= 24'd5;
     scrub_passes = 0;
     scrub_en <= 1'b1;
     start = cycle;
@@ -683,6 +716,19 @@ module tb_spad;
     $display("INFO sweep period at interval 5: %0d cycles", pass_period);
     check(scrub_passes == 2 && pass_period == 5 * SPAD_LINES, $sformatf(
           "sweep at interval 5 takes %0d cycles", pass_period));
+    repeat (LAT + 40) @(posedge clk);
+
+    // An interval past 16 bits spaces two reads exactly
+    scrub_interval <= 24'd70_001;
+    scrub_grant_gap = 0;
+    scrub_en <= 1'b1;
+    start = cycle;
+    while (scrub_grant_gap == 0 && cycle - start < 300_000) @(posedge clk);
+    scrub_grant_gap = 0;
+    while (scrub_grant_gap == 0 && cycle - start < 300_000) @(posedge clk);
+    scrub_en <= 1'b0;
+    check(scrub_grant_gap == 70_001, $sformatf(
+          "scrub reads %0d cycles apart at interval 70001", scrub_grant_gap));
     repeat (LAT + 40) @(posedge clk);
   endtask
 
@@ -970,6 +1016,11 @@ module tb_spad;
     reads_checked = 0;
     corr_pulses = 0;
     uncorr_pulses = 0;
+    scrub_corr_pulses = 0;
+    scrub_uncorr_pulses = 0;
+    scrub_grant_cycle = 0;
+    scrub_grant_gap = 0;
+    spad_ready_cycle = -1;
     scrub_passes = 0;
     last_pass_cycle = 0;
     pass_period = 0;
