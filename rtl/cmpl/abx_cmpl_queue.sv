@@ -354,14 +354,9 @@ module abx_cmpl_queue
           end
         end
 
-        // One record a step: its status block and its log entry
+        // One record a step: its status block. The lifecycle unit logs failed jobs.
         ST_STEP: begin
           if (!step_log_valid_r && (!step_res.status_valid || take_comp)) begin
-            if (step_res.code != ST_OK) begin
-              step_log_valid_r <= 1'b1;
-              step_log_r <= '{qid: qid_t'(QID), head: rec_head_r[step_slot],
-                              code: step_res.code, addr: step_res.fault_addr};
-            end
             step_r <= step_r + 1'b1;
             if (step_r + 1'b1 == batch_r) begin
               state_r <= ST_ELEM;
