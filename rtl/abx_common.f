@@ -36,9 +36,13 @@ rtl/csr/abx_csr_log.sv
 rtl/csr/abx_csr_queue.sv
 rtl/feed/abx_feed.sv
 rtl/feed/abx_feed_bsum.sv
+rtl/feed/abx_feed_ecc_dec.sv
+rtl/feed/abx_feed_ecc_enc.sv
+rtl/feed/abx_feed_fifo.sv
 rtl/feed/abx_feed_gen.sv
 rtl/feed/abx_feed_port.sv
 rtl/feed/abx_feed_skew.sv
+rtl/feed/abx_feed_vote.sv
 rtl/feed/abx_feed_xbuf.sv
 rtl/post/abx_post.sv
 rtl/post/abx_post_fp_mul.sv

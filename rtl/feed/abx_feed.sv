@@ -5,6 +5,7 @@ module abx_feed
   import abx_pkg::*;
   import abx_array_pkg::*;
   import abx_feed_pkg::*;
+  import abx_secded_pkg::*;
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -36,18 +37,55 @@ module abx_feed
   localparam int unsigned TAIL = ((ARRAY_ROWS > ARRAY_COLS + 1) ? ARRAY_ROWS : ARRAY_COLS + 1) + 1;
   localparam int unsigned TAIL_W = $clog2(TAIL + 1);
   localparam logic [PASS_PTR_W-1:0] PASS_SLOTS_PTR = PASS_PTR_W'(PASS_SLOTS);
+  localparam int unsigned ENTRY_WORDS = ($bits(entry_t) + DATA_W - 1) / DATA_W;
+  localparam int unsigned TABLE_CHECK_W = ENTRY_WORDS * CHECK_W;
+
+  // Table pointers and kill flags, triplicated against upsets
+  typedef struct packed {
+    logic [PASS_PTR_W-1:0] head;
+    logic [PASS_PTR_W-1:0] emit;
+    logic [CHUNK_W-1:0]    chunk;
+    logic [PASS_PTR_W-1:0] gen_a;
+    logic [PASS_PTR_W-1:0] gen_b;
+    logic [PASS_PTR_W-1:0] write_a;
+    logic [PASS_PTR_W-1:0] write_b;
+    logic [PASS_SLOTS-1:0] kill;
+  } ptr_t;
+
+  // Emitter state, triplicated as well
+  typedef struct packed {
+    logic                  drain_active;
+    logic [SLOT_W:0]       chunk_slots;
+    logic [SLOT_W-1:0]     slot;
+    logic [KSTEP_W-1:0]    step;
+    logic [KSTEP_W-1:0]    pass_slots;
+    fmt_in_e               fmt;
+    logic [PASS_SEQ_W-1:0] seq;
+    ctx_t                  ctx;
+    logic                  slow;
+    logic                  gap_done;
+    logic [SPAN_W-1:0]     span;
+  } emit_t;
+
+  function automatic emit_t emit_reset();
+    emit_t value;
+    value = '0;
+    value.fmt = FMT_INT8;
+    value.gap_done = 1'b1;
+    value.span = SPAN_W'(MIN_SPAN);
+    return value;
+  endfunction
+
+  localparam emit_t EMIT_RESET = emit_reset();
 
   // Pass table, filled in order and emptied by the emitter
   entry_t                           table_r          [PASS_SLOTS];
   entry_t                           entry_in;
-  logic       [PASS_SLOTS-1:0]      kill_r;
-  logic       [PASS_PTR_W-1:0]      head_r;
-  logic       [PASS_PTR_W-1:0]      emit_ptr_r;
-  logic       [   CHUNK_W-1:0]      emit_chunk_r;
-  logic       [PASS_PTR_W-1:0]      gen_a_ptr_r;
-  logic       [PASS_PTR_W-1:0]      gen_b_ptr_r;
-  logic       [PASS_PTR_W-1:0]      write_a_ptr_r;
-  logic       [PASS_PTR_W-1:0]      write_b_ptr_r;
+  logic       [  TABLE_CHECK_W-1:0] table_check_r    [PASS_SLOTS];
+  logic       [  TABLE_CHECK_W-1:0] table_check_in;
+  entry_t                           table_fixed      [PASS_SLOTS];
+  ptr_t                             ptr_nxt;
+  ptr_t                             ptr;
   logic                             pass_take;
 
   // Generators and ports
@@ -99,17 +137,8 @@ module abx_feed
   logic                             transfer;
   logic                             transfer_scale;
   logic                             skip;
-  logic                             drain_active_r;
-  logic       [      SLOT_W:0]      chunk_slots_r;
-  logic       [    SLOT_W-1:0]      slot_r;
-  logic       [   KSTEP_W-1:0]      step_r;
-  logic       [   KSTEP_W-1:0]      pass_slots_r;
-  fmt_in_e                          fmt_r;
-  logic       [PASS_SEQ_W-1:0]      seq_r;
-  ctx_t                             ctx_r;
-  logic                             slow_r;
-  logic                             gap_done_r;
-  logic       [    SPAN_W-1:0]      span_r;
+  emit_t                            em_nxt;
+  emit_t                            em;
   logic                             fp;
   logic                             mx;
   logic                             slot_pass_last;
@@ -151,40 +180,40 @@ module abx_feed
 
   always_comb begin
     for (int i = 0; i < PASS_SLOTS; i++) begin
-      gen_view_a[i].kill = kill_r[i];
-      gen_view_a[i].fmt = table_r[i].fmt;
-      gen_view_a[i].buffered = !table_r[i].trans_a;
-      gen_view_a[i].k_len = table_r[i].k_len;
-      gen_view_a[i].count = LANE_COUNT_W'(table_r[i].rows);
-      gen_view_a[i].tile = OFFSET_W'(table_r[i].tile_m);
-      gen_view_a[i].base = table_r[i].a_base;
-      gen_view_a[i].mx_base = table_r[i].mx_a_base;
+      gen_view_a[i].kill = ptr.kill[i];
+      gen_view_a[i].fmt = table_fixed[i].fmt;
+      gen_view_a[i].buffered = !table_fixed[i].trans_a;
+      gen_view_a[i].k_len = table_fixed[i].k_len;
+      gen_view_a[i].count = LANE_COUNT_W'(table_fixed[i].rows);
+      gen_view_a[i].tile = OFFSET_W'(table_fixed[i].tile_m);
+      gen_view_a[i].base = table_fixed[i].a_base;
+      gen_view_a[i].mx_base = table_fixed[i].mx_a_base;
 
-      gen_view_b[i].kill = kill_r[i];
-      gen_view_b[i].fmt = table_r[i].fmt;
-      gen_view_b[i].buffered = table_r[i].trans_b;
-      gen_view_b[i].k_len = table_r[i].k_len;
-      gen_view_b[i].count = LANE_COUNT_W'(table_r[i].cols);
-      gen_view_b[i].tile = OFFSET_W'(table_r[i].tile_n);
-      gen_view_b[i].base = table_r[i].b_base;
-      gen_view_b[i].mx_base = table_r[i].mx_b_base;
+      gen_view_b[i].kill = ptr.kill[i];
+      gen_view_b[i].fmt = table_fixed[i].fmt;
+      gen_view_b[i].buffered = table_fixed[i].trans_b;
+      gen_view_b[i].k_len = table_fixed[i].k_len;
+      gen_view_b[i].count = LANE_COUNT_W'(table_fixed[i].cols);
+      gen_view_b[i].tile = OFFSET_W'(table_fixed[i].tile_n);
+      gen_view_b[i].base = table_fixed[i].b_base;
+      gen_view_b[i].mx_base = table_fixed[i].mx_b_base;
 
       // Byte offset of the tile in a direct line; four-bit lanes pack two a byte
-      fill_view_a[i].kill = kill_r[i];
-      fill_view_a[i].fmt = table_r[i].fmt;
-      fill_view_a[i].buffered = !table_r[i].trans_a;
-      fill_view_a[i].k_len = table_r[i].k_len;
-      fill_view_a[i].count = LANE_COUNT_W'(table_r[i].rows);
-      fill_view_a[i].elem_offset = is_pair(table_r[i].fmt) ? gen_view_a[i].tile[SLOT_W:1] :
+      fill_view_a[i].kill = ptr.kill[i];
+      fill_view_a[i].fmt = table_fixed[i].fmt;
+      fill_view_a[i].buffered = !table_fixed[i].trans_a;
+      fill_view_a[i].k_len = table_fixed[i].k_len;
+      fill_view_a[i].count = LANE_COUNT_W'(table_fixed[i].rows);
+      fill_view_a[i].elem_offset = is_pair(table_fixed[i].fmt) ? gen_view_a[i].tile[SLOT_W:1] :
           gen_view_a[i].tile[SLOT_W-1:0];
       fill_view_a[i].scale_offset = gen_view_a[i].tile[SLOT_W-1:0];
 
-      fill_view_b[i].kill = kill_r[i];
-      fill_view_b[i].fmt = table_r[i].fmt;
-      fill_view_b[i].buffered = table_r[i].trans_b;
-      fill_view_b[i].k_len = table_r[i].k_len;
-      fill_view_b[i].count = LANE_COUNT_W'(table_r[i].cols);
-      fill_view_b[i].elem_offset = is_pair(table_r[i].fmt) ? gen_view_b[i].tile[SLOT_W:1] :
+      fill_view_b[i].kill = ptr.kill[i];
+      fill_view_b[i].fmt = table_fixed[i].fmt;
+      fill_view_b[i].buffered = table_fixed[i].trans_b;
+      fill_view_b[i].k_len = table_fixed[i].k_len;
+      fill_view_b[i].count = LANE_COUNT_W'(table_fixed[i].cols);
+      fill_view_b[i].elem_offset = is_pair(table_fixed[i].fmt) ? gen_view_b[i].tile[SLOT_W:1] :
           gen_view_b[i].tile[SLOT_W-1:0];
       fill_view_b[i].scale_offset = gen_view_b[i].tile[SLOT_W-1:0];
     end
@@ -211,49 +240,70 @@ module abx_feed
   logic unused;
   assign unused = ^{i_pass.id[PASS_ID_W-1:PASS_SEQ_W], i_pass.tile, i_pass.first_k, i_pass.last_k,
                     i_pass.retry, i_pass.m0, i_pass.n0, i_pass.vec_half, i_pass.rb_last,
-                    i_pass.job_last, head_r[PASS_IDX_W], emit_ptr_r[PASS_IDX_W]};
+                    i_pass.job_last, ptr.head[PASS_IDX_W], ptr.emit[PASS_IDX_W]};
 
   // Accept passes while the table has room
-  assign o_pass_ready = (head_r - emit_ptr_r) != PASS_SLOTS_PTR;
+  assign o_pass_ready = (ptr.head - ptr.emit) != PASS_SLOTS_PTR;
   assign pass_take = i_pass_valid && o_pass_ready && i_acc_ready;
+
+  // Store a pass with check bits; readers see every entry corrected
+  abx_feed_ecc_enc #(
+      .WIDTH($bits(entry_t))
+  ) u_table_enc (
+      .i_data (entry_in),
+      .o_check(table_check_in)
+  );
 
   always_ff @(posedge i_clk) begin
     if (pass_take) begin
-      table_r[head_r[PASS_IDX_W-1:0]] <= entry_in;
+      table_r[ptr.head[PASS_IDX_W-1:0]]       <= entry_in;
+      table_check_r[ptr.head[PASS_IDX_W-1:0]] <= table_check_in;
     end
   end
 
-  // Kill passes of an aborted context that have not started
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      kill_r <= '0;
-    end else begin
-      for (int i = 0; i < PASS_SLOTS; i++) begin
-        if (PASS_IDX_W'(i) == head_r[PASS_IDX_W-1:0] && pass_take) begin
-          kill_r[i] <= i_ctx_abort[i_pass.ctx];
-        end else if (i_ctx_abort[table_r[i].ctx] &&
-                     !(PASS_IDX_W'(i) == emit_idx && emit_chunk_r != '0)) begin
-          kill_r[i] <= 1'b1;
-        end
+  for (genvar i = 0; i < PASS_SLOTS; i++) begin : g_table_fix
+    abx_feed_ecc_dec #(
+        .WIDTH($bits(entry_t))
+    ) u_fix (
+        .i_data (table_r[i]),
+        .i_check(table_check_r[i]),
+        .o_data (table_fixed[i])
+    );
+  end
+
+  // Step the pointers and kill passes of an aborted context that have
+  // not started
+  always_comb begin
+    ptr_nxt = ptr;
+    ptr_nxt.head = ptr.head + PASS_PTR_W'(pass_take);
+    ptr_nxt.gen_a = ptr.gen_a + PASS_PTR_W'(gen_a_done);
+    ptr_nxt.gen_b = ptr.gen_b + PASS_PTR_W'(gen_b_done);
+    ptr_nxt.write_a = ptr.write_a + PASS_PTR_W'(write_a_end);
+    ptr_nxt.write_b = ptr.write_b + PASS_PTR_W'(write_b_end);
+    if (skip || (transfer && ptr.chunk == emit_chunk_final)) begin
+      ptr_nxt.emit  = ptr.emit + 1'b1;
+      ptr_nxt.chunk = '0;
+    end else if (transfer) begin
+      ptr_nxt.chunk = ptr.chunk + 1'b1;
+    end
+    for (int i = 0; i < PASS_SLOTS; i++) begin
+      if (PASS_IDX_W'(i) == ptr.head[PASS_IDX_W-1:0] && pass_take) begin
+        ptr_nxt.kill[i] = i_ctx_abort[i_pass.ctx];
+      end else if (i_ctx_abort[table_fixed[i].ctx] &&
+                   !(PASS_IDX_W'(i) == emit_idx && ptr.chunk != '0)) begin
+        ptr_nxt.kill[i] = 1'b1;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r        <= '0;
-      gen_a_ptr_r   <= '0;
-      gen_b_ptr_r   <= '0;
-      write_a_ptr_r <= '0;
-      write_b_ptr_r <= '0;
-    end else begin
-      head_r        <= head_r + PASS_PTR_W'(pass_take);
-      gen_a_ptr_r   <= gen_a_ptr_r + PASS_PTR_W'(gen_a_done);
-      gen_b_ptr_r   <= gen_b_ptr_r + PASS_PTR_W'(gen_b_done);
-      write_a_ptr_r <= write_a_ptr_r + PASS_PTR_W'(write_a_end);
-      write_b_ptr_r <= write_b_ptr_r + PASS_PTR_W'(write_b_end);
-    end
-  end
+  abx_feed_vote #(
+      .WIDTH($bits(ptr_t))
+  ) u_ptr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (ptr_nxt),
+      .o_q    (ptr)
+  );
 
   // Line requests for A
   abx_feed_gen #(
@@ -263,9 +313,9 @@ module abx_feed
   ) u_gen_a (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_pass_valid(gen_a_ptr_r != head_r),
-      .i_pass_idx  (gen_a_ptr_r[PASS_IDX_W-1:0]),
-      .i_view      (gen_view_a[gen_a_ptr_r[PASS_IDX_W-1:0]]),
+      .i_pass_valid(ptr.gen_a != ptr.head),
+      .i_pass_idx  (ptr.gen_a[PASS_IDX_W-1:0]),
+      .i_view      (gen_view_a[ptr.gen_a[PASS_IDX_W-1:0]]),
       .o_pass_done (gen_a_done),
       .o_op_valid  (op_a_valid),
       .i_op_ready  (op_a_ready),
@@ -323,9 +373,9 @@ module abx_feed
   ) u_gen_b (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_pass_valid(gen_b_ptr_r != head_r),
-      .i_pass_idx  (gen_b_ptr_r[PASS_IDX_W-1:0]),
-      .i_view      (gen_view_b[gen_b_ptr_r[PASS_IDX_W-1:0]]),
+      .i_pass_valid(ptr.gen_b != ptr.head),
+      .i_pass_idx  (ptr.gen_b[PASS_IDX_W-1:0]),
+      .i_view      (gen_view_b[ptr.gen_b[PASS_IDX_W-1:0]]),
       .o_pass_done (gen_b_done),
       .o_op_valid  (op_b_valid),
       .i_op_ready  (op_b_ready),
@@ -376,115 +426,92 @@ module abx_feed
   );
 
   // Next chunk to emit
-  assign emit_idx = emit_ptr_r[PASS_IDX_W-1:0];
-  assign emit_fmt = table_r[emit_idx].fmt;
-  assign emit_ctx = table_r[emit_idx].ctx;
-  assign emit_valid = emit_ptr_r != head_r;
+  assign emit_idx = ptr.emit[PASS_IDX_W-1:0];
+  assign emit_fmt = table_fixed[emit_idx].fmt;
+  assign emit_ctx = table_fixed[emit_idx].ctx;
+  assign emit_valid = ptr.emit != ptr.head;
   assign emit_mx = FP_ENABLE && emit_fmt == FMT_MXFP4;
-  assign emit_chunk_final = last_chunk(emit_fmt, table_r[emit_idx].k_len);
-  assign emit_slots = pass_slots(emit_fmt, table_r[emit_idx].k_len);
+  assign emit_chunk_final = last_chunk(emit_fmt, table_fixed[emit_idx].k_len);
+  assign emit_slots = pass_slots(emit_fmt, table_fixed[emit_idx].k_len);
   assign emit_slots_less = SLOT_W'(emit_slots - 1'b1);
 
   assign chunk_ready = fill_a_complete && fill_a_owner == emit_idx &&
       fill_b_complete && fill_b_owner == emit_idx &&
-      (!emit_mx || emit_chunk_r != '0 ||
+      (!emit_mx || ptr.chunk != '0 ||
        (scale_a_complete && scale_a_owner == emit_idx &&
         scale_b_complete && scale_b_owner == emit_idx));
 
   // Hand a chunk over as the previous one sends its last slot
-  assign chunk_end = emit && ({1'b0, slot_r} + 1'b1) == chunk_slots_r;
+  assign chunk_end = emit && ({1'b0, em.slot} + 1'b1) == em.chunk_slots;
   // A pass starts only if its context is not being aborted, and once
   // started it runs to its end so no cell keeps a partial sum
-  assign transfer = emit_valid && !kill_r[emit_idx] &&
-      (emit_chunk_r != '0 || !i_ctx_abort[emit_ctx]) && chunk_ready &&
-      (!drain_active_r || chunk_end);
-  assign transfer_scale = transfer && emit_mx && emit_chunk_r == '0;
+  assign transfer = emit_valid && !ptr.kill[emit_idx] &&
+      (ptr.chunk != '0 || !i_ctx_abort[emit_ctx]) && chunk_ready &&
+      (!em.drain_active || chunk_end);
+  assign transfer_scale = transfer && emit_mx && ptr.chunk == '0;
 
   // Drop a killed pass once both writers are past it
-  assign skip = emit_valid && kill_r[emit_idx] && write_a_ptr_r != emit_ptr_r &&
-      write_b_ptr_r != emit_ptr_r;
+  assign skip = emit_valid && ptr.kill[emit_idx] && ptr.write_a != ptr.emit &&
+      ptr.write_b != ptr.emit;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      emit_ptr_r   <= '0;
-      emit_chunk_r <= '0;
-    end else if (skip || (transfer && emit_chunk_r == emit_chunk_final)) begin
-      emit_ptr_r   <= emit_ptr_r + 1'b1;
-      emit_chunk_r <= '0;
-    end else if (transfer) begin
-      emit_chunk_r <= emit_chunk_r + 1'b1;
-    end
-  end
-
-  // Latch the pass at its first chunk
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fmt_r        <= FMT_INT8;
-      seq_r        <= '0;
-      ctx_r        <= '0;
-      slow_r       <= 1'b0;
-      pass_slots_r <= '0;
-    end else if (transfer && emit_chunk_r == '0) begin
-      fmt_r <= emit_fmt;
-      seq_r <= table_r[emit_idx].seq;
-      ctx_r <= emit_ctx;
-      pass_slots_r <= emit_slots;
+  // Latch the pass at its first chunk and walk the slots of each chunk
+  // in the drain half
+  always_comb begin
+    em_nxt = em;
+    if (transfer && ptr.chunk == '0) begin
+      em_nxt.fmt = emit_fmt;
+      em_nxt.seq = table_fixed[emit_idx].seq;
+      em_nxt.ctx = emit_ctx;
+      em_nxt.pass_slots = emit_slots;
       // A direct four-bit operand needs two lines a pair
-      slow_r       <= emit_mx ||
-          (emit_fmt == FMT_INT4 && (table_r[emit_idx].trans_a || !table_r[emit_idx].trans_b));
+      em_nxt.slow = emit_mx || (emit_fmt == FMT_INT4 &&
+                                (table_fixed[emit_idx].trans_a || !table_fixed[emit_idx].trans_b));
     end
-  end
-
-  // Walk the slots of the chunk in the drain half
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_active_r <= 1'b0;
-      chunk_slots_r  <= '0;
-      slot_r         <= '0;
-      step_r         <= '0;
-    end else if (transfer) begin
-      drain_active_r <= 1'b1;
-      chunk_slots_r  <= (emit_chunk_r == emit_chunk_final) ?
+    if (transfer) begin
+      em_nxt.drain_active = 1'b1;
+      em_nxt.chunk_slots = (ptr.chunk == emit_chunk_final) ?
           {1'b0, emit_slots_less} + 1'b1 : (SLOT_W + 1)'(LINE_BYTES);
-      slot_r <= '0;
-      if (emit_chunk_r == '0) begin
-        step_r <= '0;
+      em_nxt.slot = '0;
+      if (ptr.chunk == '0) begin
+        em_nxt.step = '0;
       end else if (emit) begin
-        step_r <= step_r + 1'b1;
+        em_nxt.step = em.step + 1'b1;
       end
     end else if (emit) begin
-      drain_active_r <= !chunk_end;
-      slot_r         <= slot_r + 1'b1;
-      step_r         <= step_r + 1'b1;
+      em_nxt.drain_active = !chunk_end;
+      em_nxt.slot = em.slot + 1'b1;
+      em_nxt.step = em.step + 1'b1;
+    end
+    em_nxt.gap_done = !emit;
+    if (emit && slot_last) begin
+      em_nxt.span = SPAN_W'(1);
+    end else if (em.span != SPAN_W'(MIN_SPAN)) begin
+      em_nxt.span = em.span + 1'b1;
     end
   end
 
+  abx_feed_vote #(
+      .WIDTH($bits(emit_t)),
+      .RESET(EMIT_RESET)
+  ) u_emit (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (em_nxt),
+      .o_q    (em)
+  );
+
   // Slot position in the pass and its block
-  assign fp = is_fp(fmt_r);
-  assign mx = FP_ENABLE && fmt_r == FMT_MXFP4;
-  assign slot_pass_last = step_r == pass_slots_r - 1'b1;
-  assign slot_block_first = mx ? step_r[3:0] == '0 : step_r[4:0] == '0;
-  assign slot_block_last = mx ? step_r[3:0] == '1 : step_r[4:0] == '1;
-  assign slot_first = fp ? slot_block_first : step_r == '0;
+  assign fp = is_fp(em.fmt);
+  assign mx = FP_ENABLE && em.fmt == FMT_MXFP4;
+  assign slot_pass_last = em.step == em.pass_slots - 1'b1;
+  assign slot_block_first = mx ? em.step[3:0] == '0 : em.step[4:0] == '0;
+  assign slot_block_last = mx ? em.step[3:0] == '1 : em.step[4:0] == '1;
+  assign slot_first = fp ? slot_block_first : em.step == '0;
   assign slot_last = fp ? slot_block_last : slot_pass_last;
 
   // Pairs every other cycle in slow mode, drains at least MIN_SPAN apart
-  assign emit = drain_active_r && (!slow_r || gap_done_r) &&
-      (!slot_last || span_r == SPAN_W'(MIN_SPAN));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gap_done_r <= 1'b1;
-      span_r     <= SPAN_W'(MIN_SPAN);
-    end else begin
-      gap_done_r <= !emit;
-      if (emit && slot_last) begin
-        span_r <= SPAN_W'(1);
-      end else if (span_r != SPAN_W'(MIN_SPAN)) begin
-        span_r <= span_r + 1'b1;
-      end
-    end
-  end
+  assign emit = em.drain_active && (!em.slow || em.gap_done) &&
+      (!slot_last || em.span == SPAN_W'(MIN_SPAN));
 
   // Feed NaN elements as zero, keeping a parity error visible
   always_comb begin
@@ -493,20 +520,20 @@ module abx_feed
     ctrl_nxt.first = emit && slot_first;
     ctrl_nxt.last = emit && slot_last;
     ctrl_nxt.pass_last = emit && slot_pass_last;
-    ctrl_nxt.fmt = fmt_r;
-    ctrl_nxt.pass_seq = seq_r;
+    ctrl_nxt.fmt = em.fmt;
+    ctrl_nxt.pass_seq = em.seq;
     ctrl_nxt.parity = ^{ctrl_nxt.valid, ctrl_nxt.first, ctrl_nxt.last, ctrl_nxt.pass_last,
                         ctrl_nxt.fmt, ctrl_nxt.pass_seq};
     for (int r = 0; r < ARRAY_ROWS; r++) begin
       a_nxt[r] = emit ? slot_a[r] : '0;
-      nan_a_now[r] = FP_ENABLE && emit && fmt_r == FMT_E4M3 && e4m3_nan(slot_a[r][6:0]);
+      nan_a_now[r] = FP_ENABLE && emit && em.fmt == FMT_E4M3 && e4m3_nan(slot_a[r][6:0]);
       if (nan_a_now[r]) begin
         a_nxt[r] = {slot_a[r][8] ^ ^slot_a[r][7:0], 8'd0};
       end
     end
     for (int c = 0; c < ARRAY_COLS; c++) begin
       b_nxt[c] = emit ? slot_b[c] : '0;
-      nan_b_now[c] = FP_ENABLE && emit && fmt_r == FMT_E4M3 && e4m3_nan(slot_b[c][6:0]);
+      nan_b_now[c] = FP_ENABLE && emit && em.fmt == FMT_E4M3 && e4m3_nan(slot_b[c][6:0]);
       if (nan_b_now[c]) begin
         b_nxt[c] = {slot_b[c][8] ^ ^slot_b[c][7:0], 8'd0};
       end
@@ -556,7 +583,7 @@ module abx_feed
           mx_r.scale_b[c] <= mx ? scale_b[c] : SCALE_ONE;
           mx_r.nan_b[c]   <= mx ? scale_b[c] == 8'hff : nan_b_r[c] || nan_b_now[c];
         end
-        mx_r.pass_seq  <= seq_r;
+        mx_r.pass_seq  <= em.seq;
         mx_r.pass_last <= slot_pass_last;
       end else begin
         nan_a_r <= nan_a_r | nan_a_now;
@@ -584,10 +611,10 @@ module abx_feed
   always_comb begin
     poison_found = '0;
     if (poison_a) begin
-      poison_found[table_r[rsp_a.op.tidx].ctx] = 1'b1;
+      poison_found[table_fixed[rsp_a.op.tidx].ctx] = 1'b1;
     end
     if (poison_b) begin
-      poison_found[table_r[rsp_b.op.tidx].ctx] = 1'b1;
+      poison_found[table_fixed[rsp_b.op.tidx].ctx] = 1'b1;
     end
   end
 
@@ -617,7 +644,7 @@ module abx_feed
       tail_r <= '{default: '0};
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (emit && ctx_r == ctx_t'(c)) begin
+        if (emit && em.ctx == ctx_t'(c)) begin
           tail_r[c] <= TAIL_W'(TAIL);
         end else if (tail_r[c] != '0) begin
           tail_r[c] <= tail_r[c] - 1'b1;
@@ -628,11 +655,11 @@ module abx_feed
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_ctx_idle[c] = tail_r[c] == '0 && !(drain_active_r && ctx_r == ctx_t'(c));
+      o_ctx_idle[c] = tail_r[c] == '0 && !(em.drain_active && em.ctx == ctx_t'(c));
       for (int i = 0; i < PASS_SLOTS; i++) begin
-        if (PASS_PTR_W'(i) < head_r - emit_ptr_r &&
-            table_r[PASS_IDX_W'(emit_ptr_r + PASS_PTR_W'(i))].ctx == ctx_t'(c) &&
-            !kill_r[PASS_IDX_W'(emit_ptr_r + PASS_PTR_W'(i))]) begin
+        if (PASS_PTR_W'(i) < ptr.head - ptr.emit &&
+            table_fixed[PASS_IDX_W'(ptr.emit + PASS_PTR_W'(i))].ctx == ctx_t'(c) &&
+            !ptr.kill[PASS_IDX_W'(ptr.emit + PASS_PTR_W'(i))]) begin
           o_ctx_idle[c] = 1'b0;
         end
       end
@@ -649,12 +676,12 @@ module abx_feed
       i_pass
   ));
   // Drains of a cell at least MIN_SPAN cycles apart
-  assert property (ctrl_nxt.last |-> span_r == SPAN_W'(MIN_SPAN));
+  assert property (ctrl_nxt.last |-> em.span == SPAN_W'(MIN_SPAN));
   // Pointers stay ordered: emitter, writers, generators, head
-  assert property (write_a_ptr_r - emit_ptr_r <= gen_a_ptr_r - emit_ptr_r);
-  assert property (write_b_ptr_r - emit_ptr_r <= gen_b_ptr_r - emit_ptr_r);
-  assert property (gen_a_ptr_r - emit_ptr_r <= head_r - emit_ptr_r);
-  assert property (gen_b_ptr_r - emit_ptr_r <= head_r - emit_ptr_r);
+  assert property (ptr.write_a - ptr.emit <= ptr.gen_a - ptr.emit);
+  assert property (ptr.write_b - ptr.emit <= ptr.gen_b - ptr.emit);
+  assert property (ptr.gen_a - ptr.emit <= ptr.head - ptr.emit);
+  assert property (ptr.gen_b - ptr.emit <= ptr.head - ptr.emit);
   // A pass that started is never dropped
   assert property (transfer |-> !skip);
   // The last slot of a pass is the last slot of its chunk

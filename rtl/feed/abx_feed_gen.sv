@@ -30,10 +30,16 @@ module abx_feed_gen
   localparam int unsigned INDEX_W = CHUNK_ELEMS_W;
   localparam int unsigned ADDR_CALC_W = SPAD_LINE_W;
 
-  logic                   in_pass_r;
-  logic                   scale_phase_r;
-  logic [    CHUNK_W-1:0] chunk_r;
-  logic [    INDEX_W-1:0] index_r;
+  // Walk through a pass, triplicated against upsets
+  typedef struct packed {
+    logic               in_pass;
+    logic               scale_phase;
+    logic [CHUNK_W-1:0] chunk;
+    logic [INDEX_W-1:0] index;
+  } walk_t;
+
+  walk_t                  walk_nxt;
+  walk_t                  walk;
 
   logic                   mx;
   logic                   pair;
@@ -49,7 +55,7 @@ module abx_feed_gen
 
   assign mx = FP_ENABLE && i_view.fmt == FMT_MXFP4;
   assign pair = is_pair(i_view.fmt);
-  assign scale_phase = in_pass_r ? scale_phase_r : mx;
+  assign scale_phase = walk.in_pass ? walk.scale_phase : mx;
   assign chunk_final = last_chunk(i_view.fmt, i_view.k_len);
   assign blocks = (BLOCK_W + 1)'((i_view.k_len + KSTEP_W'(BLOCK_ELEMS - 1)) >> $clog2(BLOCK_ELEMS));
   assign tile_bytes = pair ? i_view.tile >> 1 : i_view.tile;
@@ -61,11 +67,11 @@ module abx_feed_gen
     end else if (i_view.buffered) begin
       count = INDEX_W'(i_view.count);
     end else begin
-      count = chunk_elems(i_view.fmt, i_view.k_len, chunk_r);
+      count = chunk_elems(i_view.fmt, i_view.k_len, walk.chunk);
     end
   end
 
-  assign op_last = index_r == count - 1'b1;
+  assign op_last = walk.index == count - 1'b1;
 
   // Line address from the panel layout
   always_comb begin
@@ -73,16 +79,16 @@ module abx_feed_gen
     line = '0;
     if (scale_phase) begin
       if (i_view.buffered) begin
-        line = ADDR_CALC_W'(i_view.mx_base) + ADDR_CALC_W'(i_view.tile) + ADDR_CALC_W'(index_r);
+        line = ADDR_CALC_W'(i_view.mx_base) + ADDR_CALC_W'(i_view.tile) + ADDR_CALC_W'(walk.index);
       end else begin
-        line = ADDR_CALC_W'(i_view.mx_base) + ADDR_CALC_W'(index_r) * ADDR_CALC_W'(PITCH_SCALE_K) +
+        line = ADDR_CALC_W'(i_view.mx_base) + ADDR_CALC_W'(walk.index) * ADDR_CALC_W'(PITCH_SCALE_K) +
             ADDR_CALC_W'(i_view.tile >> SLOT_W);
       end
     end else if (i_view.buffered) begin
-      row = ADDR_CALC_W'(i_view.tile) + ADDR_CALC_W'(index_r);
-      line = ADDR_CALC_W'(i_view.base) + row * ADDR_CALC_W'(PITCH_BUFFERED) + ADDR_CALC_W'(chunk_r);
+      row = ADDR_CALC_W'(i_view.tile) + ADDR_CALC_W'(walk.index);
+      line = ADDR_CALC_W'(i_view.base) + row * ADDR_CALC_W'(PITCH_BUFFERED) + ADDR_CALC_W'(walk.chunk);
     end else begin
-      row = (ADDR_CALC_W'(chunk_r) << (pair ? SLOT_W + 1 : SLOT_W)) + ADDR_CALC_W'(index_r);
+      row = (ADDR_CALC_W'(walk.chunk) << (pair ? SLOT_W + 1 : SLOT_W)) + ADDR_CALC_W'(walk.index);
       line = ADDR_CALC_W'(i_view.base) + row * ADDR_CALC_W'(PITCH_DIRECT) +
           ADDR_CALC_W'(tile_bytes >> SLOT_W);
     end
@@ -92,25 +98,25 @@ module abx_feed_gen
   always_comb begin
     o_op = '0;
     o_op.tidx = i_pass_idx;
-    o_op.chunk = chunk_r;
+    o_op.chunk = walk.chunk;
     if (i_view.kill) begin
       o_op.kind = OP_END;
       o_op.last = 1'b1;
       o_op.pass_end = 1'b1;
     end else if (scale_phase) begin
       o_op.kind = OP_SCALE;
-      o_op.dest = DEST_W'(index_r);
+      o_op.dest = DEST_W'(walk.index);
       o_op.last = op_last;
     end else begin
       o_op.kind = OP_ELEM;
       if (i_view.buffered) begin
-        o_op.dest = DEST_W'(index_r);
+        o_op.dest = DEST_W'(walk.index);
       end else begin
-        o_op.dest   = DEST_W'(pair ? index_r >> 1 : index_r);
-        o_op.nib_hi = pair && index_r[0];
+        o_op.dest   = DEST_W'(pair ? walk.index >> 1 : walk.index);
+        o_op.nib_hi = pair && walk.index[0];
       end
       o_op.last = op_last;
-      o_op.pass_end = op_last && chunk_r == chunk_final;
+      o_op.pass_end = op_last && walk.chunk == chunk_final;
     end
   end
 
@@ -120,34 +126,36 @@ module abx_feed_gen
   assign o_pass_done = take && o_op.pass_end;
 
   // Step through the scale lines, then chunk by chunk
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_pass_r     <= 1'b0;
-      scale_phase_r <= 1'b0;
-      chunk_r       <= '0;
-      index_r       <= '0;
-    end else if (take) begin
+  always_comb begin
+    walk_nxt = walk;
+    if (take) begin
       if (o_op.pass_end) begin
-        in_pass_r     <= 1'b0;
-        scale_phase_r <= 1'b0;
-        chunk_r       <= '0;
-        index_r       <= '0;
+        walk_nxt = '0;
       end else begin
-        in_pass_r <= 1'b1;
+        walk_nxt.in_pass = 1'b1;
         if (op_last) begin
-          index_r <= '0;
+          walk_nxt.index = '0;
           if (scale_phase) begin
-            scale_phase_r <= 1'b0;
+            walk_nxt.scale_phase = 1'b0;
           end else begin
-            chunk_r <= chunk_r + 1'b1;
+            walk_nxt.chunk = walk.chunk + 1'b1;
           end
         end else begin
-          scale_phase_r <= scale_phase;
-          index_r <= index_r + 1'b1;
+          walk_nxt.scale_phase = scale_phase;
+          walk_nxt.index = walk.index + 1'b1;
         end
       end
     end
   end
+
+  abx_feed_vote #(
+      .WIDTH($bits(walk_t))
+  ) u_walk (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (walk_nxt),
+      .o_q    (walk)
+  );
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -156,7 +164,7 @@ module abx_feed_gen
 
   // A pass always has a line to read in every step
   assert property (o_op_valid && !i_view.kill |-> count != '0);
-  assert property (o_op_valid && !i_view.kill && !scale_phase |-> chunk_r <= chunk_final);
+  assert property (o_op_valid && !i_view.kill && !scale_phase |-> walk.chunk <= chunk_final);
 `endif
 
 endmodule

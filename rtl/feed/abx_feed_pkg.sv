@@ -47,6 +47,9 @@ package abx_feed_pkg;
   // E8M0 1.0, used where no scale applies
   localparam logic [7:0] SCALE_ONE = 8'd127;
 
+  // Check bits of a request tag
+  localparam int unsigned OP_CHECK_W = abx_secded_pkg::CHECK_W;
+
   // Line requests in flight
   typedef enum logic [1:0] {
     OP_ELEM  = 2'd0,
@@ -66,6 +69,7 @@ package abx_feed_pkg;
 
   typedef struct packed {
     op_t                   op;
+    logic [OP_CHECK_W-1:0] op_check;
     logic                  poison;
     logic [LINE_BYTES-1:0] parity;
     line_t                 data;

@@ -4,6 +4,7 @@ module abx_feed_port
   import abx_cfg_pkg::*;
   import abx_pkg::*;
   import abx_feed_pkg::*;
+  import abx_secded_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,92 +28,138 @@ module abx_feed_port
     output rsp_t o_rsp
 );
 
-  // Request register
-  logic                         req_valid_r;
-  op_t                          req_op_r;
-  line_addr_t                   req_addr_r;
+  localparam int unsigned OP_BITS = $bits(op_t);
+  localparam int unsigned REQ_BITS = OP_BITS + $bits(line_addr_t);
+  localparam int unsigned REQ_CHECK_W = ((REQ_BITS + DATA_W - 1) / DATA_W) * CHECK_W;
+
+  // Request control, pipe valids and credits, triplicated against upsets
+  typedef struct packed {
+    logic                   req_valid;
+    logic [RSP_COUNT_W-1:0] reserved;
+    logic [SPAD_RD_LAT-1:0] pipe_valid;
+  } ctl_t;
+
+  ctl_t                         ctl_nxt;
+  ctl_t                         ctl;
   logic                         issue;
   logic                         take;
 
-  // Credits cover the request register, the read pipe and the FIFO
-  logic       [RSP_COUNT_W-1:0] reserved_r;
+  // Request register, with check bits over the whole request and over the
+  // tag alone, which travels on through the read pipe and the FIFO
+  op_t                          req_op_r;
+  line_addr_t                   req_addr_r;
+  logic       [ REQ_CHECK_W-1:0] req_check_r;
+  logic       [  OP_CHECK_W-1:0] op_check_r;
+  logic       [ REQ_CHECK_W-1:0] req_check_in;
+  logic       [  OP_CHECK_W-1:0] op_check_in;
+  op_t                          req_op;
+  line_addr_t                   req_addr;
 
   // Read pipe
-  logic                         pipe_valid_r[SPAD_RD_LAT];
   op_t                          pipe_op_r   [SPAD_RD_LAT];
+  logic       [  OP_CHECK_W-1:0] pipe_check_r[SPAD_RD_LAT];
   logic                         arrive;
   op_t                          arrive_op;
   rsp_t                         arrive_rsp;
   logic                         fifo_ready;
   logic       [RSP_COUNT_W-1:0] fifo_count;
+  rsp_t                         head_rsp;
+  op_t                          head_op;
+
+  // Encode the request as it is taken
+  abx_feed_ecc_enc #(
+      .WIDTH(REQ_BITS)
+  ) u_req_enc (
+      .i_data ({i_op, i_addr}),
+      .o_check(req_check_in)
+  );
+
+  abx_feed_ecc_enc #(
+      .WIDTH(OP_BITS)
+  ) u_op_enc (
+      .i_data (i_op),
+      .o_check(op_check_in)
+  );
+
+  // Correct the request on its way out
+  abx_feed_ecc_dec #(
+      .WIDTH(REQ_BITS)
+  ) u_req_dec (
+      .i_data ({req_op_r, req_addr_r}),
+      .i_check(req_check_r),
+      .o_data ({req_op, req_addr})
+  );
 
   // End markers skip the scratchpad but keep their place in the pipe
-  assign issue = req_valid_r && (req_op_r.kind == OP_END || i_sp_ready);
-  assign o_op_ready = (!req_valid_r || issue) && (reserved_r < RSP_COUNT_W'(RSP_DEPTH));
+  assign issue = ctl.req_valid && (req_op.kind == OP_END || i_sp_ready);
+  assign o_op_ready = (!ctl.req_valid || issue) && (ctl.reserved < RSP_COUNT_W'(RSP_DEPTH));
   assign take = i_op_valid && o_op_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-    end else if (take) begin
-      req_valid_r <= 1'b1;
+  // Step the request, the pipe and the credits
+  always_comb begin
+    ctl_nxt = ctl;
+    if (take) begin
+      ctl_nxt.req_valid = 1'b1;
     end else if (issue) begin
-      req_valid_r <= 1'b0;
+      ctl_nxt.req_valid = 1'b0;
     end
+    ctl_nxt.reserved = ctl.reserved + RSP_COUNT_W'(take) - RSP_COUNT_W'(o_rsp_valid && i_rsp_pop);
+    ctl_nxt.pipe_valid = {ctl.pipe_valid[SPAD_RD_LAT-2:0], issue};
   end
+
+  abx_feed_vote #(
+      .WIDTH($bits(ctl_t))
+  ) u_ctl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (ctl_nxt),
+      .o_q    (ctl)
+  );
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      req_op_r   <= i_op;
-      req_addr_r <= i_addr;
+      req_op_r    <= i_op;
+      req_addr_r  <= i_addr;
+      req_check_r <= req_check_in;
+      op_check_r  <= op_check_in;
     end
   end
 
-  assign o_sp_valid = req_valid_r && req_op_r.kind != OP_END;
+  assign o_sp_valid = ctl.req_valid && req_op.kind != OP_END;
 
   always_comb begin
     o_sp_req       = '0;
     o_sp_req.we    = 1'b0;
     o_sp_req.cw_en = '0;
-    o_sp_req.addr  = req_addr_r;
+    o_sp_req.addr  = req_addr;
   end
 
-  // Count reserved response places
+  // Follow each tag through the read latency
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reserved_r <= '0;
-    end else begin
-      reserved_r <= reserved_r + RSP_COUNT_W'(take) - RSP_COUNT_W'(o_rsp_valid && i_rsp_pop);
-    end
-  end
-
-  // Follow each request through the read latency
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pipe_valid_r <= '{default: 1'b0};
-    end else begin
-      pipe_valid_r[0] <= issue;
-      for (int i = 1; i < SPAD_RD_LAT; i++) begin
-        pipe_valid_r[i] <= pipe_valid_r[i-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pipe_op_r[0] <= req_op_r;
+    pipe_op_r[0]    <= req_op_r;
+    pipe_check_r[0] <= op_check_r;
     for (int i = 1; i < SPAD_RD_LAT; i++) begin
-      pipe_op_r[i] <= pipe_op_r[i-1];
+      pipe_op_r[i]    <= pipe_op_r[i-1];
+      pipe_check_r[i] <= pipe_check_r[i-1];
     end
   end
 
-  assign arrive    = pipe_valid_r[SPAD_RD_LAT-1];
-  assign arrive_op = pipe_op_r[SPAD_RD_LAT-1];
+  abx_feed_ecc_dec #(
+      .WIDTH(OP_BITS)
+  ) u_arrive_dec (
+      .i_data (pipe_op_r[SPAD_RD_LAT-1]),
+      .i_check(pipe_check_r[SPAD_RD_LAT-1]),
+      .o_data (arrive_op)
+  );
 
-  // Add byte parity to the line
+  assign arrive    = ctl.pipe_valid[SPAD_RD_LAT-1];
+
+  // Add byte parity to the line and keep the raw tag with its check bits
   always_comb begin
-    arrive_rsp.op     = arrive_op;
-    arrive_rsp.poison = 1'b0;
-    arrive_rsp.data   = '0;
+    arrive_rsp.op       = pipe_op_r[SPAD_RD_LAT-1];
+    arrive_rsp.op_check = pipe_check_r[SPAD_RD_LAT-1];
+    arrive_rsp.poison   = 1'b0;
+    arrive_rsp.data     = '0;
     if (arrive_op.kind != OP_END) begin
       arrive_rsp.poison = i_sp_rsp.poison;
       arrive_rsp.data   = i_sp_rsp.rdata;
@@ -122,11 +169,12 @@ module abx_feed_port
     end
   end
 
-  // The scratchpad counts corrected reads itself
+  // The scratchpad counts corrected reads itself, and only the kind of a
+  // tag matters before the FIFO
   logic unused;
-  assign unused = i_sp_rsp.corrected;
+  assign unused = ^{i_sp_rsp.corrected, req_op, arrive_op};
 
-  abx_fifo #(
+  abx_feed_fifo #(
       .WIDTH($bits(rsp_t)),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_fifo (
@@ -137,9 +185,23 @@ module abx_feed_port
       .i_data (arrive_rsp),
       .o_valid(o_rsp_valid),
       .i_ready(i_rsp_pop),
-      .o_data (o_rsp),
+      .o_data (head_rsp),
       .o_count(fifo_count)
   );
+
+  // Correct the tag at the head
+  abx_feed_ecc_dec #(
+      .WIDTH(OP_BITS)
+  ) u_head_dec (
+      .i_data (head_rsp.op),
+      .i_check(head_rsp.op_check),
+      .o_data (head_op)
+  );
+
+  always_comb begin
+    o_rsp    = head_rsp;
+    o_rsp.op = head_op;
+  end
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -152,8 +214,8 @@ module abx_feed_port
   assert property (i_sp_rsp_valid == (arrive && arrive_op.kind != OP_END));
   // Credits keep the FIFO from overflowing
   assert property (arrive |-> fifo_ready);
-  assert property (reserved_r <= RSP_COUNT_W'(RSP_DEPTH));
-  assert property (fifo_count <= reserved_r);
+  assert property (ctl.reserved <= RSP_COUNT_W'(RSP_DEPTH));
+  assert property (fifo_count <= ctl.reserved);
 `endif
 
 endmodule

@@ -40,6 +40,13 @@ module abx_feed_xbuf
   localparam int unsigned SLOTS = LINE_BYTES;
   localparam int unsigned LANE_W = $clog2(LANES);
 
+  // Owner of a half, triplicated against upsets
+  typedef struct packed {
+    logic                  busy;
+    logic                  complete;
+    logic [PASS_IDX_W-1:0] owner;
+  } fill_t;
+
   op_t                            op;
   logic                           pair;
   logic                           live;
@@ -51,9 +58,8 @@ module abx_feed_xbuf
   // Fill half and drain half
   logic  [              8:0]      fill_r             [SLOTS][LANES];
   logic  [              8:0]      drain_r            [SLOTS][LANES];
-  logic                           fill_busy_r;
-  logic                           fill_complete_r;
-  logic  [   PASS_IDX_W-1:0]      fill_owner_r;
+  fill_t                          fill_nxt;
+  fill_t                          fill;
   logic                           fill_clear;
 
   // Line as written into a lane row (buffered) or a slot row (direct)
@@ -74,8 +80,8 @@ module abx_feed_xbuf
   assign live = i_rsp_valid && !i_view.kill && op.kind != OP_END;
 
   // Write when the fill half is free or already holds this chunk
-  assign elem_writable = !fill_busy_r || (fill_owner_r == op.tidx && !fill_complete_r) ||
-      (fill_complete_r && i_transfer);
+  assign elem_writable = !fill.busy || (fill.owner == op.tidx && !fill.complete) ||
+      (fill.complete && i_transfer);
   assign elem_write = live && op.kind == OP_ELEM && elem_writable;
   assign scale_write = live && op.kind == OP_SCALE && scale_writable;
 
@@ -83,6 +89,10 @@ module abx_feed_xbuf
   assign o_rsp_pop = i_rsp_valid && (!live || elem_write || scale_write);
   assign o_pass_end = o_rsp_pop && op.pass_end;
   assign o_poison = o_rsp_pop && live && i_rsp.poison;
+
+  // The port corrected the tag, so its check bits end here
+  logic unused_check;
+  assign unused_check = ^i_rsp.op_check;
 
   // Mask elements at and beyond K to the nibble
   assign elems = chunk_elems(i_view.fmt, i_view.k_len, op.chunk);
@@ -135,7 +145,7 @@ module abx_feed_xbuf
     end
   end
 
-  assign fill_clear = i_transfer || (i_discard && fill_busy_r && fill_owner_r == i_discard_idx);
+  assign fill_clear = i_transfer || (i_discard && fill.busy && fill.owner == i_discard_idx);
 
   // Write the fill half, clearing it as it is handed over
   logic [8:0] fill_kept[SLOTS][LANES];
@@ -171,23 +181,29 @@ module abx_feed_xbuf
   end
 
   // Track the owner of the fill half
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_busy_r     <= 1'b0;
-      fill_complete_r <= 1'b0;
-      fill_owner_r    <= '0;
-    end else if (elem_write) begin
-      fill_busy_r     <= 1'b1;
-      fill_complete_r <= op.last;
-      fill_owner_r    <= op.tidx;
+  always_comb begin
+    fill_nxt = fill;
+    if (elem_write) begin
+      fill_nxt.busy     = 1'b1;
+      fill_nxt.complete = op.last;
+      fill_nxt.owner    = op.tidx;
     end else if (fill_clear) begin
-      fill_busy_r     <= 1'b0;
-      fill_complete_r <= 1'b0;
+      fill_nxt.busy     = 1'b0;
+      fill_nxt.complete = 1'b0;
     end
   end
 
-  assign o_fill_complete = fill_complete_r;
-  assign o_fill_owner = fill_owner_r;
+  abx_feed_vote #(
+      .WIDTH($bits(fill_t))
+  ) u_fill (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (fill_nxt),
+      .o_q    (fill)
+  );
+
+  assign o_fill_complete = fill.complete;
+  assign o_fill_owner = fill.owner;
 
   // Load and shift the drain half
   always_ff @(posedge i_clk) begin
@@ -209,16 +225,15 @@ module abx_feed_xbuf
   if (FP_ENABLE) begin : g_scale
     logic [7:0] scale_fill_r[LANES][BLOCKS];
     logic [7:0] scale_active_r[LANES][BLOCKS];
-    logic scale_busy_r;
-    logic scale_complete_r;
-    logic [PASS_IDX_W-1:0] scale_owner_r;
+    fill_t scale_nxt;
+    fill_t scale;
     logic scale_clear;
     line_t scale_line;
 
-    assign scale_writable = !scale_busy_r || (scale_owner_r == op.tidx && !scale_complete_r) ||
-        (scale_complete_r && i_transfer_scale);
+    assign scale_writable = !scale.busy || (scale.owner == op.tidx && !scale.complete) ||
+        (scale.complete && i_transfer_scale);
     assign scale_clear = i_transfer_scale ||
-        (i_discard && scale_busy_r && scale_owner_r == i_discard_idx);
+        (i_discard && scale.busy && scale.owner == i_discard_idx);
     assign scale_line = i_rsp.data >> (8 * i_view.scale_offset);
 
     // Lane lines hold a row of blocks, block lines hold a block of lanes
@@ -239,20 +254,26 @@ module abx_feed_xbuf
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        scale_busy_r     <= 1'b0;
-        scale_complete_r <= 1'b0;
-        scale_owner_r    <= '0;
-      end else if (scale_write) begin
-        scale_busy_r     <= 1'b1;
-        scale_complete_r <= op.last;
-        scale_owner_r    <= op.tidx;
+    always_comb begin
+      scale_nxt = scale;
+      if (scale_write) begin
+        scale_nxt.busy     = 1'b1;
+        scale_nxt.complete = op.last;
+        scale_nxt.owner    = op.tidx;
       end else if (scale_clear) begin
-        scale_busy_r     <= 1'b0;
-        scale_complete_r <= 1'b0;
+        scale_nxt.busy     = 1'b0;
+        scale_nxt.complete = 1'b0;
       end
     end
+
+    abx_feed_vote #(
+        .WIDTH($bits(fill_t))
+    ) u_scale (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (scale_nxt),
+        .o_q    (scale)
+    );
 
     // Step to the next block's scales
     always_ff @(posedge i_clk) begin
@@ -272,8 +293,8 @@ module abx_feed_xbuf
       assign o_scale[l] = scale_active_r[l][0];
     end
 
-    assign o_scale_complete = scale_complete_r;
-    assign o_scale_owner = scale_owner_r;
+    assign o_scale_complete = scale.complete;
+    assign o_scale_owner = scale.owner;
   end else begin : g_no_scale
     assign scale_writable = 1'b0;
     assign o_scale = '0;
@@ -291,7 +312,7 @@ module abx_feed_xbuf
   default disable iff (!i_rst_n);
 
   // The emitter hands over only complete chunks
-  assert property (i_transfer |-> fill_complete_r);
+  assert property (i_transfer |-> fill.complete);
   // Scale lines exist only in FP builds
   assert property (live |-> op.kind != OP_SCALE || FP_ENABLE);
   // Destinations stay inside the buffer

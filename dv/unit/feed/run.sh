@@ -19,11 +19,14 @@ for build in $BUILDS; do
   echo "building tb_feed ($build)"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --build-jobs 2 \
       $define -Mdir "$out" --top-module tb_feed \
-      rtl/pkg/abx_cfg_pkg.sv rtl/pkg/abx_pkg.sv rtl/lib/abx_fifo.sv \
+      rtl/pkg/abx_cfg_pkg.sv rtl/pkg/abx_pkg.sv rtl/lib/abx_secded_pkg.sv \
+      rtl/lib/abx_secded_enc.sv rtl/lib/abx_secded_dec.sv \
       rtl/array/abx_array_pkg.sv rtl/array/abx_array_cell.sv rtl/array/abx_array_chk.sv \
       rtl/array/abx_array_drain.sv rtl/array/abx_array.sv \
       rtl/feed/abx_feed_pkg.sv rtl/feed/abx_feed_port.sv rtl/feed/abx_feed_gen.sv \
       rtl/feed/abx_feed_xbuf.sv rtl/feed/abx_feed_bsum.sv rtl/feed/abx_feed_skew.sv \
+      rtl/feed/abx_feed_vote.sv rtl/feed/abx_feed_fifo.sv rtl/feed/abx_feed_ecc_enc.sv \
+      rtl/feed/abx_feed_ecc_dec.sv \
       rtl/feed/abx_feed.sv dv/unit/feed/tb_feed.sv > "$out/build.log" 2>&1; then
     tail -20 "$out/build.log"
     echo "build of tb_feed ($build) failed"

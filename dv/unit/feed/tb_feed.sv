@@ -777,16 +777,16 @@ module tb_feed;
 
   function automatic void show_state();
     $display("  feeder: head %0d emit %0d chunk %0d gen %0d/%0d write %0d/%0d kill %b drain %0d",
-             u_dut.head_r, u_dut.emit_ptr_r, u_dut.emit_chunk_r, u_dut.gen_a_ptr_r,
-             u_dut.gen_b_ptr_r, u_dut.write_a_ptr_r, u_dut.write_b_ptr_r, u_dut.kill_r,
-             u_dut.drain_active_r);
+             u_dut.ptr.head, u_dut.ptr.emit, u_dut.ptr.chunk, u_dut.ptr.gen_a,
+             u_dut.ptr.gen_b, u_dut.ptr.write_a, u_dut.ptr.write_b, u_dut.ptr.kill,
+             u_dut.em.drain_active);
     $display(
         "  fill A busy %0d complete %0d owner %0d, B busy %0d complete %0d owner %0d, rsp %0d/%0d",
-        u_dut.u_xbuf_a.fill_busy_r, u_dut.u_xbuf_a.fill_complete_r, u_dut.u_xbuf_a.fill_owner_r,
-        u_dut.u_xbuf_b.fill_busy_r, u_dut.u_xbuf_b.fill_complete_r, u_dut.u_xbuf_b.fill_owner_r,
+        u_dut.u_xbuf_a.fill.busy, u_dut.u_xbuf_a.fill.complete, u_dut.u_xbuf_a.fill.owner,
+        u_dut.u_xbuf_b.fill.busy, u_dut.u_xbuf_b.fill.complete, u_dut.u_xbuf_b.fill.owner,
         u_dut.rsp_a_valid, u_dut.rsp_b_valid);
     for (int i = 0; i < 4; i++)
-    $display("  entry %0d: seq %0d ctx %0d", i, u_dut.table_r[i].seq, u_dut.table_r[i].ctx);
+    $display("  entry %0d: seq %0d ctx %0d", i, u_dut.table_fixed[i].seq, u_dut.table_fixed[i].ctx);
   endfunction
 
   task automatic drain_out(input int limit);
@@ -1051,6 +1051,129 @@ module tb_feed;
     finish_test(name);
   endtask
 
+  // Register groups that an upset may hit
+  typedef enum {
+    U_POINTERS,
+    U_EMITTER,
+    U_TABLE,
+    U_TABLE_CHECK,
+    U_WALK,
+    U_PORT_CONTROL,
+    U_REQUEST,
+    U_PIPE,
+    U_FIFO_CONTROL,
+    U_FIFO_TAG,
+    U_FILL_OWNER
+  } upset_e;
+
+  // Flip one random bit of a group, as a particle strike would between
+  // two clock edges
+  task automatic upset(input upset_e group);
+    int index;
+    int copy;
+    int side;
+    int b;
+    int stage;
+    index = (int'(u_dut.ptr.emit) + $urandom_range(1)) % abx_feed_pkg::PASS_SLOTS;
+    copy = $urandom_range(2);
+    side = $urandom_range(1);
+    stage = $urandom_range(SPAD_RD_LAT - 1);
+    case (group)
+      U_POINTERS: begin
+        b = $urandom_range($bits(u_dut.ptr) - 1);
+        u_dut.u_ptr.copy_r[copy][b] ^= 1'b1;
+      end
+      U_EMITTER: begin
+        b = $urandom_range($bits(u_dut.em) - 1);
+        u_dut.u_emit.copy_r[copy][b] ^= 1'b1;
+      end
+      U_TABLE: begin
+        b = $urandom_range($bits(u_dut.table_r[0]) - 1);
+        u_dut.table_r[index][b] ^= 1'b1;
+      end
+      U_TABLE_CHECK: begin
+        b = $urandom_range($bits(u_dut.table_check_r[0]) - 1);
+        u_dut.table_check_r[index][b] ^= 1'b1;
+      end
+      U_WALK: begin
+        b = $urandom_range($bits(u_dut.u_gen_a.walk) - 1);
+        if (side == 0) u_dut.u_gen_a.u_walk.copy_r[copy][b] ^= 1'b1;
+        else u_dut.u_gen_b.u_walk.copy_r[copy][b] ^= 1'b1;
+      end
+      U_PORT_CONTROL: begin
+        b = $urandom_range($bits(u_dut.u_port_a.ctl) - 1);
+        if (side == 0) u_dut.u_port_a.u_ctl.copy_r[copy][b] ^= 1'b1;
+        else u_dut.u_port_b.u_ctl.copy_r[copy][b] ^= 1'b1;
+      end
+      U_REQUEST: begin
+        case (copy)
+          0: begin
+            b = $urandom_range($bits(u_dut.u_port_a.req_op_r) - 1);
+            u_dut.u_port_a.req_op_r[b] ^= 1'b1;
+          end
+          1: begin
+            b = $urandom_range($bits(u_dut.u_port_a.req_addr_r) - 1);
+            u_dut.u_port_a.req_addr_r[b] ^= 1'b1;
+          end
+          default: begin
+            b = $urandom_range($bits(u_dut.u_port_b.req_check_r) - 1);
+            u_dut.u_port_b.req_check_r[b] ^= 1'b1;
+          end
+        endcase
+      end
+      U_PIPE: begin
+        if (side == 0) begin
+          b = $urandom_range($bits(u_dut.u_port_a.pipe_op_r[0]) - 1);
+          u_dut.u_port_a.pipe_op_r[stage][b] ^= 1'b1;
+        end else begin
+          b = $urandom_range($bits(u_dut.u_port_b.pipe_check_r[0]) - 1);
+          u_dut.u_port_b.pipe_check_r[stage][b] ^= 1'b1;
+        end
+      end
+      U_FIFO_CONTROL: begin
+        b = $urandom_range($bits(u_dut.u_port_a.u_rsp_fifo.ctl) - 1);
+        if (side == 0) u_dut.u_port_a.u_rsp_fifo.u_ctl.copy_r[copy][b] ^= 1'b1;
+        else u_dut.u_port_b.u_rsp_fifo.u_ctl.copy_r[copy][b] ^= 1'b1;
+      end
+      U_FIFO_TAG: begin
+        // Tag and its check bits sit at the top of the stored response.
+        // Hit the newest of at least two entries, since the head is held
+        // stable while it waits.
+        for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+          if (u_dut.u_port_a.u_rsp_fifo.ctl.count >= 2) break;
+          @(negedge clk);
+        end
+        index = (int'(u_dut.u_port_a.u_rsp_fifo.ctl.write_ptr) + abx_feed_pkg::RSP_DEPTH - 1) %
+            abx_feed_pkg::RSP_DEPTH;
+        b = $bits(u_dut.u_port_a.u_rsp_fifo.mem[0]) - 1 -
+            $urandom_range($bits(u_dut.u_port_a.o_rsp.op) + 7);
+        u_dut.u_port_a.u_rsp_fifo.mem[index][b] ^= 1'b1;
+      end
+      default: begin
+        b = $urandom_range($bits(u_dut.u_xbuf_a.fill) - 1);
+        if (side == 0) u_dut.u_xbuf_a.u_fill.copy_r[copy][b] ^= 1'b1;
+        else u_dut.u_xbuf_b.u_fill.copy_r[copy][b] ^= 1'b1;
+      end
+    endcase
+  endtask
+
+  // One upset in a group during busy traffic is corrected: every slot,
+  // drain and check value still matches, and nothing is reported
+  task automatic test_upsets(input upset_e group, input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      reset_dut();
+      ready_pct = 80;
+      for (int i = 0; i < 6; i++) begin
+        queue_pass(random_pass(i, fmt_in_e'($urandom_range(1)), random_k(), 0), 0);
+      end
+      repeat ($urandom_range(20, 300)) @(posedge clk);
+      @(negedge clk);
+      upset(group);
+      drain_out(100000);
+    end
+    finish_test($sformatf("upset_%s", group.name()));
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1081,6 +1204,7 @@ module tb_feed;
     test_abort("abort");
     test_abort_busy("abort_busy", 0);
     test_abort_busy("abort_busy_stalls", 60);
+    for (int g = 0; g <= int'(U_FILL_OWNER); g++) test_upsets(upset_e'(g), 20);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

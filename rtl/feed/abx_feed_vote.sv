@@ -1,0 +1,29 @@
+// Triplicated control register
+
+module abx_feed_vote #(
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET = '0
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q
+);
+
+  // Three copies are written every cycle, so a single upset is outvoted at
+  // once and overwritten on the next edge. The keep attribute stops
+  // synthesis from merging the copies.
+  (* keep *) logic [2:0][WIDTH-1:0] copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_r <= {3{RESET}};
+    end else begin
+      copy_r <= {3{i_d}};
+    end
+  end
+
+  // Take the bitwise majority
+  assign o_q = (copy_r[0] & copy_r[1]) | (copy_r[1] & copy_r[2]) | (copy_r[0] & copy_r[2]);
+
+endmodule
