@@ -7,7 +7,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test model campaign clean
 
 all: lint elab test
 
@@ -29,6 +29,10 @@ elab:
 
 test:
 	@dv/regress.sh $(BUILD_DIR)/test
+
+# Register upset campaign on the server build, outside CI
+campaign:
+	@dv/fault/campaign.sh -b server -n $(or $(UPSETS),2000) -j $(or $(CAMPAIGN_JOBS),2) $(BUILD_DIR)/campaign/server
 
 -include model/model.mk
 

@@ -34,6 +34,8 @@ parallel=1
 limit=900
 skip_build=0
 jobs=${ABX_JOBS:-$(nproc)}
+# Extra Verilator arguments, for example the fault-injection build
+read -r -a extra_args <<< "${ABX_TB_EXTRA:-}"
 
 while getopts "f:o:l:k:r:t:p:T:nh" opt; do
   case $opt in
@@ -162,7 +164,7 @@ if [ $skip_build -eq 0 ]; then
       -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
       -CFLAGS "-I$root/dv/model" \
-      +incdir+dv/tb "${defines[@]}" "${model_define[@]}" \
+      +incdir+dv/tb "${defines[@]}" "${model_define[@]}" "${extra_args[@]}" \
       "$outdir/gen/abx_tb_regs_pkg.sv" -f "$filelist" \
       dv/tb/abx_tb_cfg_pkg.sv "${model_sources[@]}" dv/tb/abx_tb_pkg.sv \
       dv/tb/abx_axil_if.sv dv/tb/abx_tb_irq_if.sv dv/tb/abx_axi_mem.sv dv/tb/abx_tb_axi_mgr.sv \

@@ -1,0 +1,6 @@
+`verilator_config
+
+// Registers of the array, accumulator and feeder are reachable for upset injection
+public_flat_rw -module "abx_array*" -var "*_r"
+public_flat_rw -module "abx_acc*" -var "*_r"
+public_flat_rw -module "abx_feed*" -var "*_r"

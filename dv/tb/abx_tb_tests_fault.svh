@@ -1,0 +1,477 @@
+// Register upsets in the array, accumulator and feeder
+
+`ifdef ABX_TB_FAULT
+import "DPI-C" context function longint abx_fault_scan(input string roots);
+import "DPI-C" context function int abx_fault_count();
+import "DPI-C" context function string abx_fault_name(input int index);
+import "DPI-C" context function int abx_fault_width(input int index);
+import "DPI-C" context function int abx_fault_locate(input longint global_bit, output int bit_index);
+import "DPI-C" context function int abx_fault_peek(input int index, input int bit_index);
+import "DPI-C" context function int abx_fault_flip(input int index, input int bit_index);
+import "DPI-C" context function int abx_fault_set(input int index, input int bit_index,
+                                                  input int level);
+`endif
+
+typedef enum int {
+  UPSET_NO_EFFECT,
+  UPSET_CORRECTED,
+  UPSET_DETECTED,
+  UPSET_FAILED_OTHER,
+  UPSET_MISSED_WRONG,
+  UPSET_MISSED_HANG
+} upset_class_e;
+
+typedef struct {
+  int unsigned index;
+  int flop;
+  int bit_index;
+  longint unsigned offset;
+  int unsigned in_format;
+  upset_class_e kind;
+  bit [7:0] code;
+  bit [7:0] detail;
+  bit [31:0] csum;
+  bit [31:0] retries;
+  int unsigned wrong_bytes;
+} upset_t;
+
+longint fault_bits;
+
+function automatic string fault_roots();
+  string roots;
+  if ($value$plusargs("FAULT_ROOTS=%s", roots)) return roots;
+  return "abx_tb_top.u_dut.u_array abx_tb_top.u_dut.u_acc abx_tb_top.u_dut.u_feed";
+endfunction
+
+// Find the registers once, and fail when the build has none
+function automatic bit fault_setup();
+`ifdef ABX_TB_FAULT
+  if (fault_bits > 0) return 1;
+  fault_bits = abx_fault_scan(fault_roots());
+  $display("[%0t] fault: %0d registers with %0d bits under %s", $time, abx_fault_count(),
+           fault_bits, fault_roots());
+  if (fault_bits <= 0) begin
+    abx_tb_report::error("no registers found for upsets");
+    return 0;
+  end
+  return 1;
+`else
+  abx_tb_report::error("upsets need the testbench built with the fault option (make campaign)");
+  return 0;
+`endif
+endfunction
+
+// Indices of registers whose names contain a fragment
+function automatic void fault_find(string fragment, ref int found[$]);
+`ifdef ABX_TB_FAULT
+  found.delete();
+  for (int i = 0; i < abx_fault_count(); i++)
+  if (abx_tb_report::contains(abx_fault_name(i), fragment)) found.push_back(i);
+`endif
+endfunction
+
+function automatic string flop_name(int flop);
+`ifdef ABX_TB_FAULT
+  return abx_fault_name(flop);
+`else
+  return "";
+`endif
+endfunction
+
+function automatic int flop_width(int flop);
+`ifdef ABX_TB_FAULT
+  return abx_fault_width(flop);
+`else
+  return 1;
+`endif
+endfunction
+
+// Invert one register bit in mid-cycle
+task automatic upset(int flop, int bit_index);
+`ifdef ABX_TB_FAULT
+  @(negedge clk);
+  if (abx_fault_flip(flop, bit_index) != 0)
+    abx_tb_report::error($sformatf("upset of %s bit %0d refused", abx_fault_name(flop), bit_index));
+`endif
+endtask
+
+// Fresh block, memory and queue 0 before each upset
+task automatic fresh_block();
+  reset_all();
+  wait_cycles(2);
+  rebuild_env();
+  rings[0].setup(16);
+  wait_spad_ready();
+endtask
+
+// Small job of one or a few passes, drawn from the upset number
+function automatic abx_job upset_job(int unsigned index, int unsigned in_format);
+  abx_job job = gemm_job(
+      $sformatf(
+          "upset_%0d", index
+      ),
+      abx_cfg_pkg::ARRAY_ROWS + $urandom % abx_cfg_pkg::ARRAY_ROWS,
+      abx_cfg_pkg::ARRAY_COLS / 2 + $urandom % abx_cfg_pkg::ARRAY_COLS,
+      16 + $urandom % 80,
+      in_format,
+      ABX_OUT_INT32
+  );
+  job.cmd.a_transposed = $urandom % 2;
+  job.cmd.b_transposed = $urandom % 2;
+  if ($urandom % 2) random_post(job.cmd);
+  place_operands(job, $urandom % 4 * 2, $urandom % 4 * 2);
+  return job;
+endfunction
+
+// Bytes of D and status that differ from the model, without raising errors
+function automatic int unsigned wrong_bytes(abx_job job);
+  int unsigned count = 0;
+  foreach (job.exp_writes[w]) begin
+    abx_expect_write write = job.exp_writes[w];
+    if (scoreboard.is_status_write(job, write)) continue;
+    for (longint unsigned i = 0; i < write.len; i++)
+    if (u_mem.store.read8(write.addr + i) != write.data[i]) count++;
+  end
+  return count;
+endfunction
+
+// Wait for the only job of queue 0; 0 when it never returns
+task automatic wait_single(abx_job job, longint unsigned timeout, output bit returned);
+  longint unsigned start = cycle;
+  returned = 0;
+  while (cycle - start < timeout) begin
+    if (u_mem.store.read16(rings[0].geom.used_idx_addr()) == 16'(rings[0].used_seen + 1)) begin
+      returned = 1;
+      break;
+    end
+    wait_cycles(16);
+  end
+  if (!returned) return;
+  job.used_cycle = cycle;
+  for (int i = 0; i < 16; i++) job.status[i] = u_mem.store.read8(job.status_addr + i);
+endtask
+
+// Run one job with one upset and classify what it did. An upset drawn for a time
+// after the job has returned is redrawn inside the job's measured duration.
+task automatic run_upset(int unsigned index, bit [63:0] draw, longint unsigned span,
+                         int unsigned job_seed, output upset_t record);
+  abx_job job;
+  bit returned;
+  record.index = index;
+  record.in_format = draw[0] ? ABX_IN_INT4 : ABX_IN_INT8;
+`ifdef ABX_TB_FAULT
+  record.flop = abx_fault_locate(longint'(draw[63:16] % 48'(fault_bits)), record.bit_index);
+`endif
+  record.offset = draw[15:1] % span;
+  for (int attempt = 0; attempt < 2; attempt++) begin
+    bit seen;
+    int unsigned from;
+    longint unsigned start;
+    fresh_block();
+    void'($urandom(job_seed));
+    job = upset_job(index, record.in_format);
+    from = u_mem.log.reads.size();
+    rings[0].build(job);
+    rings[0].post(job);
+    rings[0].notify();
+
+    // Count the offset from the job's first operand read
+    wait_operand_read(0, from, 200_000, seen);
+    start = cycle;
+    returned = 0;
+    while (cycle - start < record.offset && !returned) begin
+      wait_cycles(1);
+      returned = u_mem.store.read16(rings[0].geom.used_idx_addr()) != 0;
+    end
+    if (!returned) break;
+    record.offset = record.offset % (cycle - start);
+  end
+  upset(record.flop, record.bit_index);
+  wait_single(job, 20 * span + 50_000, returned);
+
+  axil.read32(16'(ABX_CSUM_MISMATCH), record.csum);
+  axil.read32(16'(ABX_TILE_RETRY), record.retries);
+  record.code = job.status[0];
+  record.detail = job.status[1];
+  record.wrong_bytes = 0;
+  if (!returned) record.kind = UPSET_MISSED_HANG;
+  else if (job.status[0] == ABX_ST_CHECKSUM || job.status[0] == ABX_ST_POISON)
+    record.kind = UPSET_DETECTED;
+  else if (job.status[0] != ABX_ST_OK) record.kind = UPSET_FAILED_OTHER;
+  else begin
+    record.wrong_bytes = wrong_bytes(job);
+    if (record.wrong_bytes != 0) record.kind = UPSET_MISSED_WRONG;
+    else if (record.csum != 0 || record.retries != 0) record.kind = UPSET_CORRECTED;
+    else record.kind = UPSET_NO_EFFECT;
+  end
+endtask
+
+function automatic string upset_text(upset_t record);
+  return $sformatf(
+      "upset %0d %s bit %0d at operand cycle %0d, %s: %s code %h detail %h csum %0d retries %0d wrong bytes %0d",
+      record.index,
+      flop_name(record.flop),
+      record.bit_index,
+      record.offset,
+      format_name(record.in_format),
+      record.kind.name(),
+      record.code,
+      record.detail,
+      record.csum,
+      record.retries,
+      record.wrong_bytes
+  );
+endfunction
+
+// Upsets FIRST to FIRST + COUNT - 1 of the campaign seeded by FAULT_SEED
+task automatic test_fault_campaign();
+  int unsigned first = 0;
+  int unsigned count = 50;
+  int unsigned campaign_seed = 2026;
+  longint unsigned span = 6000;
+  int unsigned tally[upset_class_e];
+  int unsigned effect;
+  int unsigned caught;
+  upset_t records[$];
+  void'($value$plusargs("FAULT_FIRST=%d", first));
+  void'($value$plusargs("FAULT_COUNT=%d", count));
+  void'($value$plusargs("FAULT_SEED=%d", campaign_seed));
+  void'($value$plusargs("FAULT_SPAN=%d", span));
+  build_env();
+  dut_memory();
+  if (!fault_setup()) return;
+  for (int k = 0; k < 6; k++) tally[upset_class_e'(k)] = 0;
+
+  for (int unsigned i = first; i < first + count; i++) begin
+    upset_t record;
+    bit [63:0] draw;
+    int unsigned errors_before = abx_tb_report::errors;
+    // Draw each upset from its own number, so ranges split across runs are disjoint
+    void'($urandom(campaign_seed * 1_000_003 + i));
+    draw = {$urandom, $urandom};
+    run_upset(i, draw, span, $urandom, record);
+    if (abx_tb_report::errors != errors_before && record.kind != UPSET_MISSED_HANG &&
+        record.kind != UPSET_MISSED_WRONG && record.code == ABX_ST_OK)
+      record.kind = UPSET_MISSED_WRONG;
+    abx_tb_report::clear();
+    tally[record.kind]++;
+    records.push_back(record);
+    $display("[%0t] %s", $time, upset_text(record));
+  end
+
+  // Summary and every miss
+  effect = count - tally[UPSET_NO_EFFECT];
+  caught = tally[UPSET_CORRECTED] + tally[UPSET_DETECTED] + tally[UPSET_FAILED_OTHER];
+  foreach (records[i])
+  if (records[i].kind == UPSET_MISSED_WRONG || records[i].kind == UPSET_MISSED_HANG)
+    $display("MISS %s", upset_text(records[i]));
+  $display(
+      "CAMPAIGN upsets %0d no_effect %0d corrected %0d detected %0d failed_other %0d missed_wrong %0d missed_hang %0d",
+      count, tally[UPSET_NO_EFFECT], tally[UPSET_CORRECTED], tally[UPSET_DETECTED],
+      tally[UPSET_FAILED_OTHER], tally[UPSET_MISSED_WRONG], tally[UPSET_MISSED_HANG]);
+  $display("CAMPAIGN detected or corrected: %0.2f %% of %0d upsets with an effect, %0.2f %% of all",
+           effect == 0 ? 100.0 : 100.0 * caught / effect, effect,
+           100.0 * (count - tally[UPSET_MISSED_WRONG] - tally[UPSET_MISSED_HANG]) / count);
+  if (tally[UPSET_MISSED_WRONG] + tally[UPSET_MISSED_HANG] > 0)
+    abx_tb_report::error($sformatf("%0d of %0d upsets missed",
+                                   tally[UPSET_MISSED_WRONG] + tally[UPSET_MISSED_HANG], count));
+endtask
+
+// Hold one register bit at a level from mid-cycle on, every cycle, until told to stop
+bit stuck_active;
+
+task automatic stuck_at(int flop, int bit_index, bit level);
+  stuck_active = 1;
+  while (stuck_active) begin
+    @(negedge clk);
+`ifdef ABX_TB_FAULT
+    void'(abx_fault_set(flop, bit_index, level));
+`endif
+  end
+endtask
+
+// Registers whose names contain the TARGET fragment, one of them drawn
+function automatic int pick_target(output string fragment);
+  int found[$];
+  fragment = "acc_r";
+  void'($value$plusargs("TARGET=%s", fragment));
+  fault_find(fragment, found);
+  if (found.size() == 0) begin
+    abx_tb_report::error($sformatf("no register matches %s", fragment));
+    return -1;
+  end
+  return found[$urandom%found.size()];
+endfunction
+
+// Counters and log after a job, checked against what the specification gives
+task automatic check_reliability(abx_job job, bit [31:0] want_csum, bit [31:0] want_retry,
+                                 int want_log_code);
+  bit [31:0] csum;
+  bit [31:0] retries;
+  log_entry_t entries[$];
+  axil.read32(16'(ABX_CSUM_MISMATCH), csum);
+  axil.read32(16'(ABX_TILE_RETRY), retries);
+  read_error_log(entries);
+  abx_tb_report::check(csum == want_csum, $sformatf(
+                       "%s: CSUM_MISMATCH %0d, expected %0d", job.name, csum, want_csum));
+  abx_tb_report::check(retries == want_retry, $sformatf(
+                       "%s: TILE_RETRY %0d, expected %0d", job.name, retries, want_retry));
+  if (want_log_code < 0)
+    abx_tb_report::check(entries.size() == 0, $sformatf(
+                         "%s: error log holds%s", job.name, log_text(entries)));
+  else
+    abx_tb_report::check(
+        entries.size() == 1 && entries[0].code == 8'(want_log_code) && entries[0].queue == job.queue &&
+        entries[0].head == 16'(job.head), $sformatf(
+        "%s: error log holds%s, expected one code %h entry for head %0d",
+        job.name,
+        log_text(entries),
+        want_log_code,
+        job.head
+        ));
+endtask
+
+// One upset mid-job into a TARGET register: retried once, exact, counted. Jobs are
+// repeated with fresh upsets until one upset had an effect.
+task automatic test_top_upset_retry();
+  int unsigned attempts = 16;
+  int unsigned effective = 0;
+  string fragment;
+  void'($value$plusargs("ATTEMPTS=%d", attempts));
+  build_env();
+  dut_memory();
+  if (!fault_setup()) return;
+  for (int unsigned a = 0; a < attempts && effective == 0; a++) begin
+    int flop = pick_target(fragment);
+    int bit_index;
+    abx_job job;
+    abx_job returned[$];
+    bit seen;
+    int unsigned from;
+    bit [31:0] csum;
+    if (flop < 0) return;
+    bit_index = $urandom % flop_width(flop);
+    fresh_block();
+    job = upset_job(a, $urandom % 2 ? ABX_IN_INT4 : ABX_IN_INT8);
+    from = u_mem.log.reads.size();
+    rings[0].build(job);
+    rings[0].post(job);
+    rings[0].notify();
+    wait_operand_read(0, from, 200_000, seen);
+    wait_cycles(200 + $urandom % 1500);
+    upset(flop, bit_index);
+    $display("[%0t] attempt %0d: upset %s bit %0d", $time, a, flop_name(flop), bit_index);
+
+    // The job must come back OK and exact whether or not the upset mattered
+    scoreboard.expect_no_retry = 0;
+    drain_returns(rings[0], 0, returned, 400_000);
+    axil.read32(16'(ABX_CSUM_MISMATCH), csum);
+    if (csum == 0) begin
+      check_reliability(job, 0, 0, -1);
+      continue;
+    end
+    effective++;
+    abx_tb_report::check(job.status[2] == 1, $sformatf(
+                         "%s: status retry count %0d, expected 1", job.name, job.status[2]));
+    abx_tb_report::check(csum == 1, $sformatf("%s: CSUM_MISMATCH %0d, expected 1", job.name, csum));
+    check_reliability(job, 0, 1, -1);
+  end
+  abx_tb_report::check(effective > 0, $sformatf(
+                       "no upset into %s had an effect in %0d jobs", fragment, attempts));
+endtask
+
+// The same register bit held wrong through the pass and its retry: only that job
+// fails with CHECKSUM detail 1, and its queue and another queue go on
+task automatic test_top_upset_twice();
+  int unsigned attempts = 8;
+  int unsigned failed = 0;
+  string fragment;
+  void'($value$plusargs("ATTEMPTS=%d", attempts));
+  build_env();
+  dut_memory();
+  if (!fault_setup()) return;
+  for (int unsigned a = 0; a < attempts && failed == 0; a++) begin
+    int flop = pick_target(fragment);
+    int bit_index;
+    abx_job job;
+    abx_job after;
+    abx_job other;
+    abx_job returned[$];
+    bit seen;
+    int unsigned from;
+    bit level;
+    if (flop < 0) return;
+    bit_index = $urandom % flop_width(flop);
+    fresh_block();
+    rings[1].setup(16);
+    job = upset_job(a, ABX_IN_INT8);
+    job.cmd.out_format = ABX_OUT_INT32;
+    job.cmd.scale_enable = 0;
+    job.cmd.bias_enable = 0;
+    job.cmd.activation = ABX_ACT_NONE;
+    from = u_mem.log.reads.size();
+    rings[0].build(job);
+    rings[0].post(job);
+    rings[0].notify();
+    wait_operand_read(0, from, 200_000, seen);
+    wait_cycles(100);
+`ifdef ABX_TB_FAULT
+    level = !abx_fault_peek(flop, bit_index);
+`endif
+    $display("[%0t] attempt %0d: %s bit %0d held at %0d", $time, a, flop_name(flop), bit_index,
+             level);
+    fork
+      stuck_at(flop, bit_index, level);
+    join_none
+    wait_single(job, 400_000, seen);
+    stuck_active = 0;
+    wait_cycles(2);
+    if (!seen) begin
+      abx_tb_report::error($sformatf("%s never returned with %s held", job.name, flop_name(flop)));
+      return;
+    end
+    if (job.status[0] == ABX_ST_OK) begin
+      $display("[%0t] the held bit had no effect, next attempt", $time);
+      continue;
+    end
+    failed++;
+    abx_tb_report::check(
+        job.status[0] == ABX_ST_CHECKSUM && job.status[1] == ABX_CSUM_RETRY_MISMATCH, $sformatf(
+        "%s: status %h detail %h, expected CHECKSUM detail 1", job.name, job.status[0], job.status[1]
+        ));
+    abx_tb_report::check(job.status[2] == 1, $sformatf(
+                         "%s: status retry count %0d, expected 1", job.name, job.status[2]));
+    rings[0].used_seen++;
+    rings[0].pending.delete();
+    check_reliability(job, 2, 1, ABX_ST_CHECKSUM);
+
+    // The same queue and another queue go on with exact results
+    after = upset_job(100 + a, ABX_IN_INT8);
+    other = upset_job(200 + a, ABX_IN_INT4);
+    rings[0].build(after);
+    rings[0].post(after);
+    rings[0].notify();
+    rings[1].build(other);
+    rings[1].post(other);
+    rings[1].notify();
+    drain_returns(rings[0], 0, returned, 400_000);
+    drain_returns(rings[1], 0, returned, 400_000);
+  end
+  abx_tb_report::check(failed > 0, $sformatf(
+                       "no held bit of %s failed a job in %0d attempts", fragment, attempts));
+endtask
+
+// Dispatch of the format and reliability tests
+task automatic run_rel_test(string name);
+  case (name)
+    "top_fmt_random": test_top_fmt_random();
+    "top_fmt_mix": test_top_fmt_mix();
+    "top_fp_e4m3_saturation": test_top_fp_e4m3_saturation();
+    "top_fmt_reject": test_top_fmt_reject();
+    "top_mxfp4_super_tile": test_top_mxfp4_super_tile();
+    "fault_campaign": test_fault_campaign();
+    "top_upset_retry": test_top_upset_retry();
+    "top_upset_twice": test_top_upset_twice();
+    default: abx_tb_report::error($sformatf("unknown test %s", name));
+  endcase
+endtask
