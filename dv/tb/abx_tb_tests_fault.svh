@@ -460,18 +460,3 @@ task automatic test_top_upset_twice();
   abx_tb_report::check(failed > 0, $sformatf(
                        "no held bit of %s failed a job in %0d attempts", fragment, attempts));
 endtask
-
-// Dispatch of the format and reliability tests
-task automatic run_rel_test(string name);
-  case (name)
-    "top_fmt_random": test_top_fmt_random();
-    "top_fmt_mix": test_top_fmt_mix();
-    "top_fp_e4m3_saturation": test_top_fp_e4m3_saturation();
-    "top_fmt_reject": test_top_fmt_reject();
-    "top_mxfp4_super_tile": test_top_mxfp4_super_tile();
-    "fault_campaign": test_fault_campaign();
-    "top_upset_retry": test_top_upset_retry();
-    "top_upset_twice": test_top_upset_twice();
-    default: abx_tb_report::error($sformatf("unknown test %s", name));
-  endcase
-endtask
