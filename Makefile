@@ -9,7 +9,7 @@ STA       ?= sta
 SBY       ?= sby
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test long perf mutants synth formal model clean
+.PHONY: all lint elab test long perf mutants synth formal campaign model clean
 
 all: lint elab test
 
@@ -95,6 +95,10 @@ FV_CHOICE_abx_fv_cmpl       := cmpl_choice_t
 FV_CHOICE_abx_fv_cmpl_queue := queue_choice_t
 FV_CHOICE_abx_fv_ras        := ras_choice_t
 FV_CHOICE_abx_fv_walk       := walk_choice_t
+
+# Register upset campaign on the server build, outside CI
+campaign:
+	@dv/fault/campaign.sh -b server -n $(or $(UPSETS),2000) -j $(or $(CAMPAIGN_JOBS),2) $(BUILD_DIR)/campaign/server
 
 -include model/model.mk
 

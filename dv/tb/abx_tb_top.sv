@@ -378,6 +378,7 @@ module abx_tb_top;
   `include "abx_tb_tests_reset.svh"
   `include "abx_tb_tests_fmt.svh"
   `include "abx_tb_tests_perf.svh"
+  `include "abx_tb_tests_fault.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -448,6 +449,14 @@ module abx_tb_top;
   `ABX_TB_TEST(top_perf_gemm_tn)
   `ABX_TB_TEST(top_perf_gemm_tt)
   `ABX_TB_TEST(top_perf_queue_gap)
+  `ABX_TB_TEST(top_fmt_random)
+  `ABX_TB_TEST(top_fmt_mix)
+  `ABX_TB_TEST(top_fp_e4m3_saturation)
+  `ABX_TB_TEST(top_fmt_reject)
+  `ABX_TB_TEST(top_mxfp4_super_tile)
+  `ABX_TB_TEST(top_upset_retry)
+  `ABX_TB_TEST(top_upset_twice)
+  `ABX_TB_TEST(fault_campaign)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
