@@ -42,8 +42,8 @@ def main():
     timing = {}
     with open(f"{out}/timing.txt") as handle:
         for line in handle:
-            unit, slack, start, end, levels = line.split()
-            timing[unit] = (slack, start, end, levels)
+            unit, slack, start, end, levels, failing = line.split()
+            timing[unit] = (slack, start, end, levels, failing)
 
     # Units are the instances in the top module, named abx_x$abx_top.u_x
     lines.append(f"| {'unit':<8} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} | {'worst slack ps':>14} |")
@@ -62,9 +62,10 @@ def main():
     lines.append(f"| {'total':<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} | {worst:>14.1f} |")
 
     # Failing paths
-    for unit, (slack, start, end, levels) in sorted(timing.items()):
+    for unit, (slack, start, end, levels, failing) in sorted(timing.items()):
         if slack != "none" and float(slack) < 0:
-            lines.append(f"failing: {unit} slack {slack} ps, {levels} levels, {start} -> {end}")
+            lines.append(f"failing: {unit} slack {slack} ps, {levels} levels, "
+                         f"{failing} endpoints, {start} -> {end}")
             failed = True
     with open(f"{out}/table.md", "w") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -33,7 +33,7 @@ foreach unit [lsort [dict keys $endpoints]] {
   set ends [dict get $endpoints $unit]
   set path_ends [find_timing_paths -path_delay max -to $ends -group_path_count 1]
   if {[llength $path_ends] == 0} {
-    puts $summary "$unit none - - 0"
+    puts $summary "$unit none - - 0 0"
     continue
   }
   set path_end [lindex $path_ends 0]
@@ -42,12 +42,14 @@ foreach unit [lsort [dict keys $endpoints]] {
   set start [get_full_name [get_property [lindex $points 0] pin]]
   set end [get_full_name [get_property [lindex $points end] pin]]
   set slack [get_property $path_end slack]
-  puts $summary "$unit [format %.1f $slack] $start $end $levels"
+  set failing [llength [find_timing_paths -path_delay max -to $ends -slack_max 0 \
+                          -group_path_count 100000 -endpoint_path_count 1]]
+  puts $summary "$unit [format %.1f $slack] $start $end $levels $failing"
   puts $paths "==== $unit"
   close $paths
   report_checks -path_delay max -to $ends -digits 1 >> $out/unit_paths.rpt
   set paths [open $out/unit_paths.rpt a]
-  puts "sta: $unit worst slack [format %.1f $slack] ps, $levels levels"
+  puts "sta: $unit worst slack [format %.1f $slack] ps, $levels levels, $failing failing endpoints"
 }
 close $paths
 close $summary
