@@ -223,6 +223,7 @@ module abx_axi_mem
     entry.ar_cycle = cycle;
     entry.beat = 0;
     entry.due = cycle + pick_latency(cfg.read_latency_min, cfg.read_latency_max);
+    if (cfg.id_read_delay.exists(i_arid)) entry.due += cfg.id_read_delay[i_arid];
     check_request("AR", i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_arcache, i_arprot,
                   i_aruser);
     base = i_araddr & ~longint'(BEAT_BYTES - 1);

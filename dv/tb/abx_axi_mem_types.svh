@@ -47,6 +47,9 @@ class abx_axi_mem_cfg;
 
   abx_axi_err_range errors[$];
 
+  // Extra read latency by ID, for slow or dead reads of one queue; needs reorder set
+  int unsigned id_read_delay[int unsigned];
+
   // Manager rule checks
   int unsigned num_queues = 8;
   int unsigned max_reads = 64;

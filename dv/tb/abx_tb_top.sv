@@ -377,6 +377,7 @@ module abx_tb_top;
   `include "abx_tb_tests_ring.svh"
   `include "abx_tb_tests_reset.svh"
   `include "abx_tb_tests_fmt.svh"
+  `include "abx_tb_tests_ras.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
@@ -444,7 +445,7 @@ module abx_tb_top;
       "top_fp_drain_spacing": test_top_fp_drain_spacing();
       "top_four_bit_padding": test_top_four_bit_padding();
       "top_fp_nan_propagation": test_top_fp_nan_propagation();
-      default: abx_tb_report::error($sformatf("unknown test %s", test_name));
+      default: run_ras_test();
     endcase
   endtask
 
