@@ -34,6 +34,8 @@ parallel=1
 limit=900
 skip_build=0
 jobs=${ABX_JOBS:-$(nproc)}
+# Extra Verilator arguments, for example the fault-injection build
+read -r -a extra_args <<< "${ABX_TB_EXTRA:-}"
 
 while getopts "f:o:l:k:r:t:p:T:nh" opt; do
   case $opt in
@@ -154,15 +156,24 @@ if [ $skip_build -eq 0 ]; then
   if [ ! -f "$filelist" ]; then
     fail_all "RTL file list $filelist not found"
   fi
+  # Split the generated C++ into functions and files that compile in parallel, and
+  # optimize only the code that runs every cycle. X values are left to the
+  # +verilator+rand+reset plusarg so that tests can start from random state.
+  speed_flags="--output-split ${ABX_SPLIT:-5000} --output-split-cfuncs ${ABX_SPLIT_FUNCS:-1000}"
+  speed_flags+=" -MAKEFLAGS OPT_FAST=${ABX_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=${ABX_OPT_SLOW:--O0}"
+  speed_flags+=" -MAKEFLAGS OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}"
+  speed_flags+=" --x-assign unique --x-initial unique"
   echo "building $build testbench from $filelist into $outdir"
   start=$(date +%s)
   # The testbench is behavioural code outside the RTL lint rules, so its lint and
   # style warnings are off here; the lint target covers the RTL.
+  # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
+      $speed_flags ${ABX_VFLAGS:-} \
       -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
       -CFLAGS "-I$root/dv/model" \
-      +incdir+dv/tb "${defines[@]}" "${model_define[@]}" \
+      +incdir+dv/tb "${defines[@]}" "${model_define[@]}" "${extra_args[@]}" \
       "$outdir/gen/abx_tb_regs_pkg.sv" -f "$filelist" \
       dv/tb/abx_tb_cfg_pkg.sv "${model_sources[@]}" dv/tb/abx_tb_pkg.sv \
       dv/tb/abx_axil_if.sv dv/tb/abx_tb_irq_if.sv dv/tb/abx_axi_mem.sv dv/tb/abx_tb_axi_mgr.sv \
@@ -217,6 +228,9 @@ report() {
     IFS=$'\t' read -r _ seconds reason < "$verdict"
   fi
   reported[$index]=1
+  # Show the figures a test measured
+  grep -h -o 'perf: .*' "$outdir/logs/$(printf '%03d_%s' "$index" "$name").log" 2> /dev/null |
+    sed 's/^/      /'
   if [ -z "$reason" ]; then
     passed=$((passed + 1))
     note=""

@@ -378,6 +378,86 @@ module abx_tb_top;
   `include "abx_tb_tests_reset.svh"
   `include "abx_tb_tests_fmt.svh"
   `include "abx_tb_tests_ras.svh"
+  `include "abx_tb_tests_perf.svh"
+  `include "abx_tb_tests_fault.svh"
+
+  // Run each test in its own process. A test then compiles as its own C++
+  // function instead of one large coroutine that a single compiler process takes
+  // most of the build to optimize.
+  bit test_claimed = 1'b0;
+  bit test_go = 1'b0;
+
+`define ABX_TB_TEST(NAME) \
+  initial begin \
+    string wanted; \
+    if ($value$plusargs("TEST=%s", wanted) && wanted == `"NAME`") begin \
+      test_claimed = 1'b1; \
+      wait (test_go); \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end
+
+  `ABX_TB_TEST(mem_rw_basic)
+  `ABX_TB_TEST(mem_reorder)
+  `ABX_TB_TEST(mem_interleave)
+  `ABX_TB_TEST(mem_backpressure)
+  `ABX_TB_TEST(mem_fixed_latency)
+  `ABX_TB_TEST(mem_errors)
+  `ABX_TB_TEST(mem_protocol)
+  `ABX_TB_TEST(mem_reset)
+  `ABX_TB_TEST(csr_id_read)
+  `ABX_TB_TEST(csr_reset_values)
+  `ABX_TB_TEST(top_int8_smoke)
+  `ABX_TB_TEST(top_ring_basic)
+  `ABX_TB_TEST(top_used_idx_wrap)
+  `ABX_TB_TEST(tb_ring_checks)
+  `ABX_TB_TEST(top_int8_random)
+  `ABX_TB_TEST(top_int8_k1)
+  `ABX_TB_TEST(top_int8_pass_32_cycles)
+  `ABX_TB_TEST(top_int8_edge_padding)
+  `ABX_TB_TEST(top_int8_transpose)
+  `ABX_TB_TEST(top_int8_outputs)
+  `ABX_TB_TEST(top_d_multi_descriptor)
+  `ABX_TB_TEST(top_int8_multi_super)
+  `ABX_TB_TEST(top_ordered_dependency)
+  `ABX_TB_TEST(top_ring_multi_queue)
+  `ABX_TB_TEST(top_ring_indirect_next)
+  `ABX_TB_TEST(top_ring_malformed)
+  `ABX_TB_TEST(top_ring_chain_loop)
+  `ABX_TB_TEST(top_ring_no_notify_race)
+  `ABX_TB_TEST(top_disable_mid_job)
+  `ABX_TB_TEST(top_enable_acts_as_doorbell)
+  `ABX_TB_TEST(top_ring_idx_wrap)
+  `ABX_TB_TEST(top_error_log)
+  `ABX_TB_TEST(top_operand_read_error)
+  `ABX_TB_TEST(top_dwrite_error)
+  `ABX_TB_TEST(top_needs_reset_isolation)
+  `ABX_TB_TEST(top_queue_reset_mid_job)
+  `ABX_TB_TEST(top_queue_reset_tile_store)
+  `ABX_TB_TEST(top_doorbell_during_reset)
+  `ABX_TB_TEST(top_reset_mid_traffic)
+  `ABX_TB_TEST(top_reset_after_quiesce)
+  `ABX_TB_TEST(top_reset_block_alone)
+  `ABX_TB_TEST(top_access_first_cycle_after_reset)
+  `ABX_TB_TEST(top_budget_expiry)
+  `ABX_TB_TEST(top_queue_reset_stale_read)
+  `ABX_TB_TEST(top_fp_drain_spacing)
+  `ABX_TB_TEST(top_four_bit_padding)
+  `ABX_TB_TEST(top_fp_nan_propagation)
+  `ABX_TB_TEST(top_perf_gemm_nn)
+  `ABX_TB_TEST(top_perf_gemm_nt)
+  `ABX_TB_TEST(top_perf_gemm_tn)
+  `ABX_TB_TEST(top_perf_gemm_tt)
+  `ABX_TB_TEST(top_perf_queue_gap)
+  `ABX_TB_TEST(top_fmt_random)
+  `ABX_TB_TEST(top_fmt_mix)
+  `ABX_TB_TEST(top_fp_e4m3_saturation)
+  `ABX_TB_TEST(top_fmt_reject)
+  `ABX_TB_TEST(top_mxfp4_super_tile)
+  `ABX_TB_TEST(top_upset_retry)
+  `ABX_TB_TEST(top_upset_twice)
+  `ABX_TB_TEST(fault_campaign)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
@@ -392,8 +472,8 @@ module abx_tb_top;
     else if (test_name.substr(0, 3) == "mem_" || test_name.substr(0, 2) == "tb_") use_manager = 1;
     reset_all();
     wait_cycles(2);
-    run_test();
-    finish_test();
+    if (!test_claimed) finish_test($sformatf("unknown test %s", test_name));
+    test_go = 1'b1;
   end
 
   task automatic run_test();
