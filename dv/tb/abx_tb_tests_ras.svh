@@ -1512,21 +1512,3 @@ task automatic test_top_queue_reset_first_access();
   end
   finish_rings(200_000);
 endtask
-
-// Dispatch of the tests in this file
-task automatic run_ras_test();
-  case (test_name)
-    "top_queue_reset_late_reads": test_top_queue_reset_late_reads();
-    "top_job_error_kinds": test_top_job_error_kinds();
-    "top_budget_shared": test_top_budget_shared();
-    "top_dead_reads_isolation": test_top_dead_reads_isolation();
-    "top_context_reuse_isolation": test_top_context_reuse_isolation();
-    "top_ras_random_stress": test_top_ras_random_stress();
-    "top_fault_isolation_figures": test_top_fault_isolation_figures();
-    "top_irq_coalescing": test_top_irq_coalescing();
-    "top_error_log_multi_queue": test_top_error_log_multi_queue();
-    "top_register_races": test_top_register_races();
-    "top_queue_reset_first_access": test_top_queue_reset_first_access();
-    default: abx_tb_report::error($sformatf("unknown test %s", test_name));
-  endcase
-endtask

@@ -377,9 +377,9 @@ module abx_tb_top;
   `include "abx_tb_tests_ring.svh"
   `include "abx_tb_tests_reset.svh"
   `include "abx_tb_tests_fmt.svh"
-  `include "abx_tb_tests_ras.svh"
   `include "abx_tb_tests_perf.svh"
   `include "abx_tb_tests_fault.svh"
+  `include "abx_tb_tests_ras.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -458,6 +458,17 @@ module abx_tb_top;
   `ABX_TB_TEST(top_upset_retry)
   `ABX_TB_TEST(top_upset_twice)
   `ABX_TB_TEST(fault_campaign)
+  `ABX_TB_TEST(top_queue_reset_late_reads)
+  `ABX_TB_TEST(top_job_error_kinds)
+  `ABX_TB_TEST(top_budget_shared)
+  `ABX_TB_TEST(top_dead_reads_isolation)
+  `ABX_TB_TEST(top_context_reuse_isolation)
+  `ABX_TB_TEST(top_ras_random_stress)
+  `ABX_TB_TEST(top_fault_isolation_figures)
+  `ABX_TB_TEST(top_irq_coalescing)
+  `ABX_TB_TEST(top_error_log_multi_queue)
+  `ABX_TB_TEST(top_register_races)
+  `ABX_TB_TEST(top_queue_reset_first_access)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
@@ -475,58 +486,5 @@ module abx_tb_top;
     if (!test_claimed) finish_test($sformatf("unknown test %s", test_name));
     test_go = 1'b1;
   end
-
-  task automatic run_test();
-    case (test_name)
-      "mem_rw_basic": test_mem_rw_basic();
-      "mem_reorder": test_mem_reorder();
-      "mem_interleave": test_mem_interleave();
-      "mem_backpressure": test_mem_backpressure();
-      "mem_fixed_latency": test_mem_fixed_latency();
-      "mem_errors": test_mem_errors();
-      "mem_protocol": test_mem_protocol();
-      "mem_reset": test_mem_reset();
-      "csr_id_read": test_csr_id_read();
-      "csr_reset_values": test_csr_reset_values();
-      "top_int8_smoke": test_top_int8_smoke();
-      "top_ring_basic": test_top_ring_basic();
-      "top_used_idx_wrap": test_top_used_idx_wrap();
-      "tb_ring_checks": test_tb_ring_checks();
-      "top_int8_random": test_top_int8_random();
-      "top_int8_k1": test_top_int8_k1();
-      "top_int8_pass_32_cycles": test_top_int8_pass_32_cycles();
-      "top_int8_edge_padding": test_top_int8_edge_padding();
-      "top_int8_transpose": test_top_int8_transpose();
-      "top_int8_outputs": test_top_int8_outputs();
-      "top_d_multi_descriptor": test_top_d_multi_descriptor();
-      "top_int8_multi_super": test_top_int8_multi_super();
-      "top_ordered_dependency": test_top_ordered_dependency();
-      "top_ring_multi_queue": test_top_ring_multi_queue();
-      "top_ring_indirect_next": test_top_ring_indirect_next();
-      "top_ring_malformed": test_top_ring_malformed();
-      "top_ring_chain_loop": test_top_ring_chain_loop();
-      "top_ring_no_notify_race": test_top_ring_no_notify_race();
-      "top_disable_mid_job": test_top_disable_mid_job();
-      "top_enable_acts_as_doorbell": test_top_enable_acts_as_doorbell();
-      "top_ring_idx_wrap": test_top_ring_idx_wrap();
-      "top_error_log": test_top_error_log();
-      "top_operand_read_error": test_top_operand_read_error();
-      "top_dwrite_error": test_top_dwrite_error();
-      "top_needs_reset_isolation": test_top_needs_reset_isolation();
-      "top_queue_reset_mid_job": test_top_queue_reset_mid_job();
-      "top_queue_reset_tile_store": test_top_queue_reset_tile_store();
-      "top_doorbell_during_reset": test_top_doorbell_during_reset();
-      "top_reset_mid_traffic": test_top_reset_mid_traffic();
-      "top_reset_after_quiesce": test_top_reset_after_quiesce();
-      "top_reset_block_alone": test_top_reset_block_alone();
-      "top_access_first_cycle_after_reset": test_top_access_first_cycle_after_reset();
-      "top_budget_expiry": test_top_budget_expiry();
-      "top_queue_reset_stale_read": test_top_queue_reset_stale_read();
-      "top_fp_drain_spacing": test_top_fp_drain_spacing();
-      "top_four_bit_padding": test_top_four_bit_padding();
-      "top_fp_nan_propagation": test_top_fp_nan_propagation();
-      default: run_ras_test();
-    endcase
-  endtask
 
 endmodule
