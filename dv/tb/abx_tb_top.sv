@@ -379,6 +379,7 @@ module abx_tb_top;
   `include "abx_tb_tests_fmt.svh"
   `include "abx_tb_tests_perf.svh"
   `include "abx_tb_tests_fault.svh"
+  `include "abx_tb_tests_ras.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -457,6 +458,17 @@ module abx_tb_top;
   `ABX_TB_TEST(top_upset_retry)
   `ABX_TB_TEST(top_upset_twice)
   `ABX_TB_TEST(fault_campaign)
+  `ABX_TB_TEST(top_queue_reset_late_reads)
+  `ABX_TB_TEST(top_job_error_kinds)
+  `ABX_TB_TEST(top_budget_shared)
+  `ABX_TB_TEST(top_dead_reads_isolation)
+  `ABX_TB_TEST(top_context_reuse_isolation)
+  `ABX_TB_TEST(top_ras_random_stress)
+  `ABX_TB_TEST(top_fault_isolation_figures)
+  `ABX_TB_TEST(top_irq_coalescing)
+  `ABX_TB_TEST(top_error_log_multi_queue)
+  `ABX_TB_TEST(top_register_races)
+  `ABX_TB_TEST(top_queue_reset_first_access)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
