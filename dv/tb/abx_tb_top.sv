@@ -378,6 +378,7 @@ module abx_tb_top;
   `include "abx_tb_tests_reset.svh"
   `include "abx_tb_tests_fmt.svh"
   `include "abx_tb_tests_fault.svh"
+  `include "abx_tb_tests_ecc.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -451,6 +452,10 @@ module abx_tb_top;
   `ABX_TB_TEST(top_upset_retry)
   `ABX_TB_TEST(top_upset_twice)
   `ABX_TB_TEST(fault_campaign)
+  `ABX_TB_TEST(top_scrub_idle_line)
+  `ABX_TB_TEST(top_spad_single_bit)
+  `ABX_TB_TEST(top_spad_double_bit)
+  `ABX_TB_TEST(top_spad_retry_poison)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";

@@ -1,0 +1,221 @@
+// Scratchpad error correction, poison and scrubbing
+
+localparam int unsigned SPAD_LINE_BYTES = abx_cfg_pkg::AXI_DATA_W / 8;
+localparam int unsigned SPAD_CODEWORDS = abx_cfg_pkg::AXI_DATA_W / 64;
+localparam int unsigned SPAD_BANK_LINES =
+    abx_cfg_pkg::SPAD_BYTES / SPAD_LINE_BYTES / abx_cfg_pkg::NUM_BANKS;
+
+// A corruption request, carried out by every codeword RAM it names at the next falling edge
+bit spad_hit_pending;
+bit spad_peek_on;
+bit spad_hit_all;
+int spad_hit_bank;
+int spad_hit_word;
+int spad_hit_addr;
+int spad_hit_bits[$];
+logic [71:0] spad_peek[abx_cfg_pkg::NUM_BANKS][SPAD_CODEWORDS];
+
+for (genvar b = 0; b < abx_cfg_pkg::NUM_BANKS; b++) begin : g_spad_hook
+  for (genvar c = 0; c < SPAD_CODEWORDS; c++) begin : g_word
+    always @(negedge clk) begin
+      if (spad_hit_pending && (spad_hit_all || (spad_hit_bank == b && spad_hit_word == c))) begin
+        for (int a = 0; a < int'(SPAD_BANK_LINES); a++) begin
+          if (!spad_hit_all && a != spad_hit_addr) continue;
+          foreach (spad_hit_bits[i]) u_dut.u_spad.g_bank[b].u_bank.g_cw[c].u_ram.flip_bit(a, spad_hit_bits[i]);
+        end
+      end
+      if (spad_peek_on)
+        spad_peek[b][c] <= u_dut.u_spad.g_bank[b].u_bank.g_cw[c].u_ram.peek(spad_hit_addr);
+    end
+  end
+end
+
+// Flip bits of one codeword, or of codeword 0 of every line when all is set
+task automatic spad_corrupt(bit all, int bank, int word, int addr, int bits[$]);
+  @(posedge clk);
+  spad_hit_all = all;
+  spad_hit_bank = bank;
+  spad_hit_word = word;
+  spad_hit_addr = addr;
+  spad_hit_bits = bits;
+  spad_hit_pending = 1;
+  @(posedge clk);
+  spad_hit_pending = 0;
+endtask
+
+task automatic spad_read_word(int bank, int word, int addr, output logic [71:0] value);
+  @(posedge clk);
+  spad_hit_pending = 0;
+  spad_hit_addr = addr;
+  spad_peek_on = 1;
+  @(posedge clk);
+  @(posedge clk);
+  spad_peek_on = 0;
+  value = spad_peek[bank][word];
+endtask
+
+task automatic read_ecc(output bit [31:0] corrected, output bit [31:0] uncorrectable);
+  axil.read32(16'(ABX_ECC_CORRECTED), corrected);
+  axil.read32(16'(ABX_ECC_UNCORRECTABLE), uncorrectable);
+endtask
+
+// The scrubber finds and repairs a single-bit error in an idle line within one sweep
+task automatic test_top_scrub_idle_line();
+  int bank = 1 + $urandom % (abx_cfg_pkg::NUM_BANKS - 1);
+  int word = $urandom % SPAD_CODEWORDS;
+  int addr = $urandom % SPAD_BANK_LINES;
+  int bits[$] = '{$urandom % 72};
+  longint unsigned sweep = longint'(abx_cfg_pkg::SPAD_BYTES / SPAD_LINE_BYTES) * 16;
+  logic [71:0] original;
+  logic [71:0] repaired;
+  bit [31:0] corrected;
+  bit [31:0] uncorrectable;
+  bit [31:0] sweeps_before;
+  bit [31:0] sweeps_after;
+  build_env();
+  dut_memory();
+  wait_spad_ready();
+  axil.write32(16'(ABX_SCRUB_CTRL), 32'(16 << ABX_SCRUB_CTRL_INTERVAL_SHIFT) | 32'(ABX_SCRUB_CTRL_ENABLE));
+  read_ecc(corrected, uncorrectable);
+  spad_read_word(bank, word, addr, original);
+  axil.read32(16'(ABX_SCRUB_COUNT), sweeps_before);
+  spad_corrupt(0, bank, word, addr, bits);
+  $display("[%0t] flipped bit %0d of bank %0d codeword %0d line %0d, sweep %0d cycles", $time,
+           bits[0], bank, word, addr, sweep);
+  wait_cycles(int'(sweep + sweep / 4));
+  read_ecc(corrected, uncorrectable);
+  spad_read_word(bank, word, addr, repaired);
+  axil.read32(16'(ABX_SCRUB_COUNT), sweeps_after);
+  abx_tb_report::check(corrected == 1, $sformatf("ECC_CORRECTED %0d, expected 1", corrected));
+  abx_tb_report::check(uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d", uncorrectable));
+  abx_tb_report::check(repaired === original, $sformatf("codeword %h not repaired to %h", repaired, original));
+  abx_tb_report::check(sweeps_after != sweeps_before, "SCRUB_COUNT did not advance");
+endtask
+
+// Codeword 0 of every line hit in mid-job: one bit is corrected and exact, two poison
+// the job and only that job
+task automatic spad_job_hit(int flips, output abx_job job);
+  bit seen;
+  int unsigned from;
+  int bits[$];
+  int first = $urandom % 72;
+  bits.push_back(first);
+  if (flips == 2) bits.push_back((first + 1 + $urandom % 71) % 72);
+  job = gemm_job($sformatf("ecc_%0d", flips), 3 * abx_cfg_pkg::ARRAY_ROWS + 1,
+                 2 * abx_cfg_pkg::ARRAY_COLS + 3, 3 * 32 + 5, ABX_IN_INT8, ABX_OUT_INT32);
+  job.cmd.b_transposed = 1;
+  place_operands(job, 2, 2);
+  from = u_mem.log.reads.size();
+  rings[0].build(job);
+  rings[0].post(job);
+  rings[0].notify();
+  wait_operand_read(0, from, 200_000, seen);
+  wait_cycles(400 + $urandom % 200);
+  spad_corrupt(1, 0, 0, 0, bits);
+  $display("[%0t] flipped %0d bits of codeword 0 in every scratchpad line", $time, flips);
+endtask
+
+task automatic test_top_spad_single_bit();
+  abx_job job;
+  abx_job returned[$];
+  bit [31:0] corrected;
+  bit [31:0] uncorrectable;
+  build_env();
+  dut_memory();
+  rings[0].setup(16);
+  wait_spad_ready();
+  axil.write32(16'(ABX_SCRUB_CTRL), 0);
+  spad_job_hit(1, job);
+  drain_returns(rings[0], 0, returned, 1_000_000);
+  read_ecc(corrected, uncorrectable);
+  abx_tb_report::check(corrected > 0, "ECC_CORRECTED did not grow");
+  abx_tb_report::check(uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d", uncorrectable));
+  $display("[%0t] %0d codewords corrected", $time, corrected);
+endtask
+
+task automatic test_top_spad_double_bit();
+  abx_job job;
+  abx_job other;
+  abx_job returned[$];
+  bit seen;
+  bit [31:0] corrected;
+  bit [31:0] uncorrectable;
+  log_entry_t entries[$];
+  build_env();
+  dut_memory();
+  rings[0].setup(16);
+  rings[1].setup(16);
+  wait_spad_ready();
+  axil.write32(16'(ABX_SCRUB_CTRL), 0);
+  spad_job_hit(2, job);
+  wait_single(job, 1_000_000, seen);
+  if (!seen) begin
+    abx_tb_report::error($sformatf("%s never returned", job.name));
+    return;
+  end
+  rings[0].used_seen++;
+  rings[0].pending.delete();
+  abx_tb_report::check(job.status[0] == ABX_ST_POISON, $sformatf(
+                       "%s: status %h, expected POISON", job.name, job.status[0]));
+  read_ecc(corrected, uncorrectable);
+  abx_tb_report::check(uncorrectable > 0, "ECC_UNCORRECTABLE did not grow");
+  read_error_log(entries);
+  abx_tb_report::check(find_log(entries, ABX_ST_POISON, 0) >= 0, $sformatf(
+                       "no POISON entry of queue 0 in the error log:%s", log_text(entries)));
+
+  // Fresh loads replace the poisoned lines, so other queues and this one go on
+  other = gemm_job("after_poison_q1", 2 * abx_cfg_pkg::ARRAY_ROWS, abx_cfg_pkg::ARRAY_COLS + 1, 40);
+  post_and_ring(1, other);
+  other = gemm_job("after_poison_q0", abx_cfg_pkg::ARRAY_ROWS + 5, abx_cfg_pkg::ARRAY_COLS, 24);
+  post_and_ring(0, other);
+  drain_returns(rings[1], 0, returned, 1_000_000);
+  drain_returns(rings[0], 0, returned, 1_000_000);
+endtask
+
+// A pass mismatch, then two-bit errors in every line original the retry re-reads them:
+// the job fails with POISON and uses none of the data
+task automatic test_top_spad_retry_poison();
+  int unsigned attempts = 12;
+  int unsigned retried = 0;
+  string fragment;
+  build_env();
+  dut_memory();
+  if (!fault_setup()) return;
+  for (int unsigned a = 0; a < attempts && retried == 0; a++) begin
+    int flop = pick_target(fragment);
+    int bit_index = $urandom % flop_width(flop);
+    int bits[$];
+    abx_job job;
+    bit seen;
+    int unsigned from;
+    bit [31:0] retries;
+    fresh_block();
+    axil.write32(16'(ABX_SCRUB_CTRL), 0);
+    job = upset_job(a, ABX_IN_INT8);
+    from = u_mem.log.reads.size();
+    rings[0].build(job);
+    rings[0].post(job);
+    rings[0].notify();
+    wait_operand_read(0, from, 200_000, seen);
+    wait_cycles(300 + $urandom % 600);
+    upset(flop, bit_index);
+    bits = '{3, 40};
+    wait_cycles(20);
+    spad_corrupt(1, 0, 0, 0, bits);
+    wait_single(job, 1_000_000, seen);
+    if (!seen) begin
+      abx_tb_report::error($sformatf("%s never returned", job.name));
+      return;
+    end
+    axil.read32(16'(ABX_TILE_RETRY), retries);
+    $display("[%0t] attempt %0d: upset %s bit %0d, status %h, %0d retries", $time, a,
+             flop_name(flop), bit_index, job.status[0], retries);
+    if (retries == 0) continue;
+    retried++;
+    abx_tb_report::check(job.status[0] == ABX_ST_POISON, $sformatf(
+                         "%s: status %h after a retry over poisoned lines, expected POISON",
+                         job.name, job.status[0]));
+  end
+  abx_tb_report::check(retried > 0, $sformatf("no upset into %s caused a retry in %0d jobs",
+                                              fragment, attempts));
+endtask
