@@ -1,4 +1,7 @@
 # Completion ordering of the used-ring writer, small build, four queues
+# Not run by make formal: k-induction at depth 3 did not close in 20 minutes.
+# The one-queue harness carries the ordering proof, and this harness runs in
+# a random Verilator run.
 [tasks]
 prove
 pdr
@@ -17,7 +20,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 pdr: abc pdr
 joint: abc pdr
 bmc: abc bmc3

@@ -682,9 +682,7 @@ module abx_fv_cmpl
           (!(cw_mine && cw_kind == 2'd2) || st == S_IDX_WAIT) &&
           (!(round_stop_r[q] && st != S_IDLE) || stop_r[q] || clear_arm_r[q]) &&
           (!(u_dut.g_queue[q].u_queue.ring_err_r && round_stop_r[q]) || notret_ok_r[q]) &&
-`ifdef ABX_FV_ROUND_STOP
           (st == S_IDLE || u_dut.g_queue[q].u_queue.round_stop_r == round_stop_r[q]) &&
-`endif
           (!(u_dut.g_queue[q].u_queue.drop_r && st == S_FAILED) || notret_ok_r[q]) &&
           (!u_dut.g_queue[q].u_queue.drop_r || stop_r[q] || clear_arm_r[q]) &&
           (!u_dut.g_queue[q].u_queue.drop_r || st == S_IDLE || st == S_FAILED ||

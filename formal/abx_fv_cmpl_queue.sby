@@ -1,4 +1,6 @@
 # Completion ordering of one queue's completion engine, small build
+# make formal runs the prove task. It closes unbounded by k-induction at depth 1,
+# strengthened by the harness's induction invariants.
 [tasks]
 prove
 joint
@@ -7,6 +9,7 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 900
 prove: depth 1
 joint: mode prove
 bmc: mode bmc
@@ -15,7 +18,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 joint: abc pdr
 bmc: abc bmc3
 cover: smtbmc bitwuzla

@@ -564,9 +564,7 @@ module abx_fv_cmpl_queue
         idx_out_r == (st == S_IDX_WAIT) &&
         (!(round_stop_r && st != S_IDLE) || stop_r || clear_arm_r) &&
         (!(u_dut.ring_err_r && round_stop_r) || notret_ok_r) &&
-`ifdef ABX_FV_ROUND_STOP
         (st == S_IDLE || u_dut.round_stop_r == round_stop_r) &&
-`endif
         (!(u_dut.drop_r && st == S_FAILED) || notret_ok_r) &&
         (!u_dut.drop_r || stop_r || clear_arm_r) &&
         (!u_dut.drop_r || st == S_IDLE || st == S_FAILED || round_stop_r) &&

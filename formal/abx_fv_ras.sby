@@ -1,4 +1,5 @@
 # Queue reset: contexts aborted and finalized once, small build, four queues, eight contexts
+# make formal runs the prove task. It closes unbounded by PDR.
 [tasks]
 prove
 bmc
@@ -6,6 +7,7 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 900
 bmc: mode bmc
 bmc: depth 40
 cover: mode cover

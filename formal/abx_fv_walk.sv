@@ -1,5 +1,8 @@
 // Chain walker progress harness
 
+// Proved only to a bound: the bmc task checks 16 cycles from reset. The
+// concurrent assertions below also run in a random Verilator run.
+
 module abx_fv_walk
   import abx_cfg_pkg::*;
   import abx_pkg::*;
