@@ -21,6 +21,7 @@ module abx_rdma_gen
   logic       [     SLOT_W-1:0] slot_r;
   ctx_t                         ctx_r;
   qid_t                         qid_r;
+  ld_kind_e                     kind_r;
   logic       [           35:0] stride_r;
   logic       [           15:0] row_bytes_r;
   logic       [            7:0] dst_pitch_r;
@@ -92,6 +93,7 @@ module abx_rdma_gen
     burst_nxt.slot = slot_r;
     burst_nxt.ctx = ctx_r;
     burst_nxt.qid = qid_r;
+    burst_nxt.kind = kind_r;
     if (emit_drop) begin
       burst_nxt.drop = 1'b1;
       burst_nxt.req_last = 1'b1;
@@ -152,6 +154,7 @@ module abx_rdma_gen
       slot_r <= next_r.slot;
       ctx_r <= next_r.ctx;
       qid_r <= next_r.qid;
+      kind_r <= next_r.kind;
       stride_r <= next_r.stride;
       row_bytes_r <= next_r.row_bytes;
       dst_pitch_r <= next_r.dst_pitch;

@@ -37,11 +37,20 @@ package abx_rdma_pkg;
   localparam int unsigned LINE_FIFO_DEPTH = 8;
   localparam int unsigned LINE_CNT_W = $clog2(2 * LINE_FIFO_DEPTH + 1);
 
+  // READ_ERROR detail of each operand kind
+  localparam logic [7:0] RD_DETAIL_A = 8'd2;
+  localparam logic [7:0] RD_DETAIL_B = 8'd3;
+  localparam logic [7:0] RD_DETAIL_A_SCALES = 8'd4;
+  localparam logic [7:0] RD_DETAIL_B_SCALES = 8'd5;
+  localparam logic [7:0] RD_DETAIL_BIAS = 8'd6;
+  localparam logic [7:0] RD_DETAIL_SCALE = 8'd7;
+
   // Load request held by the slot table
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     ctx_t              ctx;
     qid_t              qid;
+    ld_kind_e          kind;
     logic [63:0]       addr;
     logic [35:0]       stride;
     logic [15:0]       row_bytes;
@@ -57,6 +66,7 @@ package abx_rdma_pkg;
     logic [SLOT_W-1:0]      slot;
     ctx_t                   ctx;
     qid_t                   qid;
+    ld_kind_e               kind;
     logic [ADDR_LINE_W-1:0] line_addr;
     logic [BEATS_W-1:0]     beats;
     logic [BEATS_W-1:0]     lines;
@@ -72,6 +82,7 @@ package abx_rdma_pkg;
   typedef struct packed {
     logic [RING_TAG_W-1:0]  tag;
     logic [SLOT_W-1:0]      slot;
+    ld_kind_e               kind;
     logic [ADDR_LINE_W-1:0] line_addr;
     logic [7:0]             len;
     logic                   seg_first;

@@ -60,6 +60,18 @@ module abx_rdma_resp
     return bits;
   endfunction
 
+  // Status detail of a failed load
+  function automatic logic [7:0] read_detail(ld_kind_e kind);
+    case (kind)
+      LD_A: return RD_DETAIL_A;
+      LD_B: return RD_DETAIL_B;
+      LD_MX_A: return RD_DETAIL_A_SCALES;
+      LD_MX_B: return RD_DETAIL_B_SCALES;
+      LD_BIAS: return RD_DETAIL_BIAS;
+      default: return RD_DETAIL_SCALE;
+    endcase
+  endfunction
+
   // Error flag per ID, gathered over a burst
   logic         [           NUM_IDS-1:0]                 burst_err_r;
   logic                                                  beat_err;
@@ -71,6 +83,7 @@ module abx_rdma_resp
   logic         [RING_BLOCK_BYTES*8-1:0]                 ring_data;
   logic                                                  ring_valid_r;
   qid_t                                                  ring_qid_r;
+  logic                                                  ring_walk;
   ring_rd_rsp_t                                          ring_rsp_r;
 
   // Read errors
@@ -170,13 +183,15 @@ module abx_rdma_resp
     if (beat_operand && i_beat.last) begin
       err_r.ctx <= i_beat.ctx;
       err_r.code <= ST_READ_ERROR;
-      err_r.detail <= 8'd0;
+      err_r.detail <= read_detail(i_beat.entry.kind);
       err_r.addr <= {i_beat.entry.line_addr, LINE_SHIFT'(0)};
     end
   end
 
-  // A killed queue gets no ring response
-  assign o_ring_rsp_valid = ring_valid_r && !i_q_kill[ring_qid_r];
+  // A killed queue or an aborted context gets no ring response
+  assign ring_walk = !ring_rsp_r.tag[RING_TAG_W-1];
+  assign o_ring_rsp_valid = ring_valid_r && !i_q_kill[ring_qid_r] &&
+      !(ring_walk && i_ctx_abort[ring_rsp_r.tag[CTX_W-1:0]]);
   assign o_ring_rsp = ring_rsp_r;
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;

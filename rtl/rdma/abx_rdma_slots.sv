@@ -96,6 +96,7 @@ module abx_rdma_slots
     ram_in.slot = free_idx;
     ram_in.ctx = i_ld.ctx;
     ram_in.qid = i_ld.qid;
+    ram_in.kind = i_ld.kind;
     ram_in.addr = i_ld.addr;
     ram_in.stride = i_ld.stride;
     ram_in.row_bytes = i_ld.row_bytes;
@@ -270,10 +271,6 @@ module abx_rdma_slots
       end
     end
   end
-
-  // The load kind does not change how it is read
-  logic unused;
-  assign unused = ^{i_ld.kind};
 
 `ifndef SYNTHESIS
   logic [SLOT_CNT_W+QUEUE_IDX_W:0] listed;

@@ -45,6 +45,7 @@ module abx_rdma_track
   logic [ RD_ENTRIES-1:0]                  valid_r;
   logic [ RD_ENTRIES-1:0]                  dead_r;
   logic [ RD_ENTRIES-1:0]                  ring_r;
+  logic [ RD_ENTRIES-1:0]                  walk_r;
   qid_t [ RD_ENTRIES-1:0]                  qid_r;
   ctx_t [ RD_ENTRIES-1:0]                  ctx_r;
 
@@ -66,6 +67,12 @@ module abx_rdma_track
   localparam int unsigned QUEUE_IDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
   logic      [ NUM_QUEUES-1:0] burst_dead;
+  logic      [ NUM_QUEUES-1:0] q_dead_operand;
+  logic      [ NUM_QUEUES-1:0] q_fence;
+  qid_t      [    NUM_CTX-1:0] ctx_qid_r;
+  logic                        ring_walk;
+  ctx_t                        ring_ctx;
+  logic                        ring_dead;
   logic      [ NUM_QUEUES-1:0] burst_want;
   logic      [ NUM_QUEUES-1:0] burst_grant;
   logic      [QUEUE_IDX_W-1:0] burst_idx;
@@ -107,11 +114,43 @@ module abx_rdma_track
       .o_onehot(free_onehot)
   );
 
-  // Ring reads first, then one queue's burst within its share and cap
+  // Remember the queue of each context's operand reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_qid_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (i_burst_valid[q]) begin
+          ctx_qid_r[i_burst[q].ctx] <= qid_t'(q);
+        end
+      end
+    end
+  end
+
+  // Fence a queue while one of its jobs is aborted and until its dead reads are back
+  always_comb begin
+    q_dead_operand = '0;
+    q_fence = '0;
+    for (int e = 0; e < RD_ENTRIES; e++) begin
+      if (valid_r[e] && !ring_r[e] && (dead_r[e] || i_ctx_abort[ctx_r[e]])) begin
+        q_dead_operand[qid_r[e]] = 1'b1;
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (i_ctx_abort[c]) begin
+        q_fence[ctx_qid_r[c]] = 1'b1;
+      end
+    end
+    q_fence = q_fence | q_dead_operand;
+  end
+
+  // Ring reads first, then one queue's burst within its share and cap. A queue's
+  // operand reads wait while an aborted job of the queue holds its context, which
+  // it does until its writes have their B responses, and while its dead reads are out.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_burst
     assign burst_dead[q] = i_burst[q].drop || !i_slot_live[i_burst[q].slot]
                            || i_ctx_abort[i_burst[q].ctx] || i_q_kill[i_burst[q].qid];
-    assign burst_want[q] = i_burst_valid[q] && !burst_dead[q]
+    assign burst_want[q] = i_burst_valid[q] && !burst_dead[q] && !q_fence[q]
                            && operand_count_r < ENTRY_CNT_W'(RD_OPERAND_LIMIT)
                            && q_operand_count_r[q] < ENTRY_CNT_W'(RD_QUEUE_CAP);
     assign o_burst_ready[q] = burst_dead[q] || (burst_grant[q] && burst_go);
@@ -137,6 +176,12 @@ module abx_rdma_track
   assign burst_go = burst_any && !i_ring_valid && i_ar_ready && free_any;
   assign alloc = ring_go || burst_go;
 
+  // A chain read of a context dies with the context, so that its response never
+  // reaches a later job that reuses the context number
+  assign ring_walk = !i_ring_req.tag[RING_TAG_W-1];
+  assign ring_ctx = i_ring_req.tag[CTX_W-1:0];
+  assign ring_dead = i_q_kill[i_ring_req.qid] || (ring_walk && i_ctx_abort[ring_ctx]);
+
   assign o_issue_valid = burst_go;
   assign o_issue_slot = burst.slot;
   assign o_issue_lines = burst.lines;
@@ -155,6 +200,7 @@ module abx_rdma_track
       alloc_qid = burst.qid;
       alloc_id = ID_SEL_W'(OPERAND_ID_BASE) + ID_SEL_W'(burst.qid);
       alloc_entry.slot = burst.slot;
+      alloc_entry.kind = burst.kind;
       alloc_entry.line_addr = burst.line_addr;
       alloc_entry.len = 8'(burst.beats - 1'b1);
       alloc_entry.seg_first = burst.seg_first;
@@ -210,7 +256,8 @@ module abx_rdma_track
       stray_r <= 1'b0;
     end else begin
       for (int e = 0; e < RD_ENTRIES; e++) begin
-        if (valid_r[e] && (i_q_kill[qid_r[e]] || (!ring_r[e] && i_ctx_abort[ctx_r[e]]))) begin
+        if (valid_r[e] && (i_q_kill[qid_r[e]] || (!ring_r[e] || walk_r[e]) &&
+                           i_ctx_abort[ctx_r[e]])) begin
           dead_r[e] <= 1'b1;
         end
       end
@@ -219,7 +266,7 @@ module abx_rdma_track
       end
       if (alloc) begin
         valid_r[free_idx] <= 1'b1;
-        dead_r[free_idx]  <= ring_go && i_q_kill[i_ring_req.qid];
+        dead_r[free_idx]  <= ring_go && ring_dead;
       end
 
       // Append the new entry, drop the finished head
@@ -259,8 +306,9 @@ module abx_rdma_track
     end
     if (alloc) begin
       ring_r[free_idx] <= ring_go;
+      walk_r[free_idx] <= ring_go && ring_walk;
       qid_r[free_idx]  <= alloc_qid;
-      ctx_r[free_idx]  <= ring_go ? ctx_t'(0) : burst.ctx;
+      ctx_r[free_idx]  <= ring_go ? ring_ctx : burst.ctx;
     end
     if (r_match) begin
       s1_idx_r  <= r_idx;
@@ -303,7 +351,7 @@ module abx_rdma_track
     o_beat = '0;
     o_beat.ring = ring_r[s1_idx_r];
     o_beat.dead = dead_r[s1_idx_r] || i_q_kill[qid_r[s1_idx_r]]
-                  || (!ring_r[s1_idx_r] && i_ctx_abort[ctx_r[s1_idx_r]]);
+                  || ((!ring_r[s1_idx_r] || walk_r[s1_idx_r]) && i_ctx_abort[ctx_r[s1_idx_r]]);
     o_beat.id = s1_id_r;
     o_beat.qid = qid_r[s1_idx_r];
     o_beat.ctx = ctx_r[s1_idx_r];
@@ -342,6 +390,7 @@ module abx_rdma_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     operand_count_r <= ENTRY_CNT_W'(RD_OPERAND_LIMIT));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_count <= ENTRY_CNT_W'(RD_ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_go |-> !q_fence[burst.qid]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_valid && !o_ring_ready |=> i_ring_valid && $stable(
       i_ring_req

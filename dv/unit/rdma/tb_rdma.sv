@@ -255,6 +255,23 @@ module tb_rdma;
     loads.delete(id);
   endfunction
 
+  // Each context loads one kind, so an error's detail is known from its context
+  function automatic ld_kind_e load_kind(int ctx);
+    return ld_kind_e'(ctx % 6);
+  endfunction
+
+  // READ_ERROR detail of each load kind, from the status code table
+  function automatic int kind_detail(ld_kind_e kind);
+    case (kind)
+      LD_A: return 2;
+      LD_B: return 3;
+      LD_MX_A: return 4;
+      LD_MX_B: return 5;
+      LD_BIAS: return 6;
+      default: return 7;
+    endcase
+  endfunction
+
   // Queue one load for the driver
   task automatic submit_load(input int qid, input int ctx, input longint unsigned addr,
                              input longint unsigned stride, input int row_bytes, input int rows,
@@ -338,7 +355,7 @@ module tb_rdma;
           ld.tag <= LD_TAG_W'(l.tag);
           ld.ctx <= ctx_t'(l.ctx);
           ld.qid <= qid_t'(l.qid);
-          ld.kind <= LD_A;
+          ld.kind <= load_kind(l.ctx);
           ld.addr <= l.addr;
           ld.stride <= 36'(l.stride);
           ld.row_bytes <= 16'(l.row_bytes);
@@ -380,7 +397,8 @@ module tb_rdma;
     forever begin
       tag = -1;
       for (int t = 0; t < NUM_RING_TAGS; t++) begin
-        if (!ring_out[t].busy) begin
+        // A walker never reads for a context that is being aborted
+        if (!ring_out[t].busy && !(t < NUM_CTX && ctx_abort[t % NUM_CTX])) begin
           tag = t;
           break;
         end
@@ -489,6 +507,8 @@ module tb_rdma;
 
       if (err_valid) begin
         if (err.code != ST_READ_ERROR) fail("error code is not READ_ERROR");
+        if (int'(err.detail) != kind_detail(load_kind(int'(err.ctx))))
+          fail($sformatf("context %0d read error detail %0d", err.ctx, err.detail));
         err_seen.push_back(err.addr);
         err_ctx_seen.push_back(int'(err.ctx));
       end

@@ -167,7 +167,18 @@ task automatic test_read_errors();
   end_test("read_errors", start_errors);
 endtask
 
-// Mark a context's loads killed from this cycle on
+// Mark a context's chain read killed, and drop it if not yet presented
+function automatic void mark_ring_tag_killed(int tag);
+  if (ring_out[tag].busy) ring_out[tag].killed = 1'b1;
+  for (int i = ring_queue.size() - 1; i >= 0; i--) begin
+    if (ring_queue[i].tag == tag && !(ring_valid && i == 0)) begin
+      ring_out[tag].busy = 1'b0;
+      ring_queue.delete(i);
+    end
+  end
+endfunction
+
+// Mark a context's loads and chain read killed from this cycle on
 function automatic void mark_ctx_killed(int ctx);
   foreach (loads[id]) begin
     if (loads[id].ctx == ctx && !loads[id].done && !loads[id].killed) begin
@@ -175,6 +186,7 @@ function automatic void mark_ctx_killed(int ctx);
       loads[id].kill_cycle = cycle;
     end
   end
+  mark_ring_tag_killed(ctx);
 endfunction
 
 function automatic void mark_queue_killed(int qid);
@@ -305,6 +317,7 @@ task automatic test_queue_kill();
         if (with_abort) ctx_abort[q] <= 1'b1;
         q_blocked[q] = 1'b1;
         mark_queue_killed(q);
+        if (with_abort) mark_ring_tag_killed(q);
         expect_killed_done("queue kill");
         // The queue stays busy until its last dead read has returned
         waited = 0;
@@ -554,6 +567,50 @@ task automatic test_reset();
   end_test("reset_mid_traffic", start_errors);
 endtask
 
+// A chain read of an aborted context never answers the next job of that context
+task automatic test_walker_abort();
+  int start_errors;
+  start_errors = errors;
+  begin_test("walker_abort");
+  for (int round = 0; round < 6; round++) begin
+    int c;
+    int q;
+    c = (3 * round + 1) % NUM_CTX;
+    q = round % NQ;
+    set_mem(100, 100, 300, 500);
+
+    // Issue the first job's read under the context's tag
+    ring_out[c].busy = 1'b1;
+    ring_out[c].qid = q;
+    ring_out[c].addr = rand_addr() & ~64'h3F;
+    ring_out[c].killed = 1'b0;
+    ring_queue.push_back('{tag: c, qid: q, addr: ring_out[c].addr});
+    while (ring_queue.size() != 0) @(posedge clk);
+    repeat ($urandom_range(5, 200)) @(posedge clk);
+
+    // Abort and release the context while the read is out
+    @(negedge clk);
+    ctx_abort[c] <= 1'b1;
+    mark_ring_tag_killed(c);
+    repeat (6) @(posedge clk);
+    @(negedge clk);
+    ctx_abort[c] <= 1'b0;
+    ring_out[c].busy = 1'b0;
+
+    // The next job of the context reads another block on the same ID
+    set_mem(100, 100, 1, 20);
+    ring_out[c].busy = 1'b1;
+    ring_out[c].addr = rand_addr() & ~64'h3F;
+    ring_out[c].killed = 1'b0;
+    ring_queue.push_back('{tag: c, qid: q, addr: ring_out[c].addr});
+    drain(20000);
+    settle(2000);
+    if (ring_out[c].busy) fail($sformatf("context %0d got no answer to its new read", c));
+    check_quiet();
+  end
+  end_test("walker_abort", start_errors);
+endtask
+
 task automatic run_tests();
   test_ring();
   test_realign();
@@ -561,6 +618,7 @@ task automatic run_tests();
   test_interleave();
   test_read_errors();
   test_abort();
+  test_walker_abort();
   test_queue_kill();
   test_dead_fill();
   test_stray();
