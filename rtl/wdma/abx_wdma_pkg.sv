@@ -14,6 +14,9 @@ package abx_wdma_pkg;
   localparam int unsigned OFF_W = LINE_SHIFT;
   localparam int unsigned STRB_W = LINE_BYTES;
 
+  // WRITE_ERROR detail of a D burst
+  localparam logic [7:0] WR_DETAIL_D = 8'd1;
+
   // Rows of a row block
   localparam int unsigned ROW_BYTES_MAX = SUPER_N * 4;
   localparam int unsigned ROW_BYTES_W = $clog2(ROW_BYTES_MAX) + 1;

@@ -421,7 +421,7 @@ module abx_wdma_track
     if (write_err) begin
       err_r.ctx <= ctx_r[s1_idx_r];
       err_r.code <= ST_WRITE_ERROR;
-      err_r.detail <= 8'd0;
+      err_r.detail <= WR_DETAIL_D;
       err_r.addr <= {s1_line, LINE_SHIFT'(0)};
     end else if (poison_valid) begin
       err_r.ctx <= poison_ctx;

@@ -549,6 +549,8 @@ module tb_wdma;
 
       if (err_valid) begin
         if (err.code == ST_WRITE_ERROR) begin
+          // A D write error carries detail 1 (status code table)
+          if (err.detail != 8'd1) fail($sformatf("WRITE_ERROR detail %0d", err.detail));
           err_addr_seen.push_back(err.addr);
           err_ctx_seen.push_back(int'(err.ctx));
         end else if (err.code == ST_POISON) begin
