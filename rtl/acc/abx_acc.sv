@@ -11,6 +11,8 @@ module abx_acc
     output logic                      o_pass_ready,
     input  pass_t                     i_pass,
     input  logic                      i_feed_ready,
+    input  logic                      i_skip_valid,
+    input  logic     [PASS_SEQ_W-1:0] i_skip_seq,
     input  drain_t   [ARRAY_ROWS-1:0] i_drain,
     input  chk_t     [ARRAY_ROWS-1:0] i_chk,
     input  arr_err_t                  i_arr_err,
@@ -58,6 +60,7 @@ module abx_acc
   logic        [     SLOTS-1:0]                                arr_bad_r;
   logic        [     SLOTS-1:0]                                failed_r;
   logic        [     SLOTS-1:0]                                aborted_r;
+  logic        [     SLOTS-1:0]                                skipped_r;
   logic        [     SLOTS-1:0]                                bad_r;
   logic        [     SLOTS-1:0]                                err_sent_r;
   logic                                                        next_r;
@@ -523,6 +526,7 @@ module abx_acc
       arr_bad_r <= '0;
       failed_r <= '0;
       aborted_r <= '0;
+      skipped_r <= '0;
       bad_r <= '0;
       next_r <= 1'b0;
       head_r <= 1'b0;
@@ -536,6 +540,11 @@ module abx_acc
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_aborted[s]) begin
           aborted_r[s] <= 1'b1;
+        end
+        // A pass of an aborted job that the feeder dropped sends no drains
+        if (i_skip_valid && state_r[s] == SL_RUN &&
+            pass_r[s].id[PASS_SEQ_W-1:0] == i_skip_seq) begin
+          skipped_r[s] <= 1'b1;
         end
         if (i_arr_err.valid && i_arr_err.pass_seq == pass_r[s].id[PASS_SEQ_W-1:0] &&
             (state_r[s] == SL_RUN || state_r[s] == SL_SETTLE)) begin
@@ -551,12 +560,13 @@ module abx_acc
               arr_bad_r[s] <= 1'b0;
               failed_r[s] <= 1'b0;
               aborted_r[s] <= 1'b0;
+              skipped_r[s] <= 1'b0;
               bad_r[s] <= 1'b0;
             end
           end
           SL_RUN: begin
             settle_r[s] <= SETTLE_W'(ERR_SETTLE);
-            if (all_done_r[s] && !(pre_active_r && pre_slot_r == 1'(s))) begin
+            if ((all_done_r[s] || skipped_r[s]) && !(pre_active_r && pre_slot_r == 1'(s))) begin
               state_r[s] <= SL_SETTLE;
             end
           end
@@ -697,6 +707,19 @@ module abx_acc
 
   // Passes finish in order, one at a time
   assert property (done_fire |-> state_r[!head_r] != SL_DONE);
+
+  // A dropped pass is one of an aborted job that waits for its drains
+  logic skip_hit;
+  always_comb begin
+    skip_hit = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (state_r[s] == SL_RUN && pass_r[s].id[PASS_SEQ_W-1:0] == i_skip_seq &&
+          slot_aborted[s]) begin
+        skip_hit = 1'b1;
+      end
+    end
+  end
+  assert property (i_skip_valid |-> skip_hit);
   assert property (accept |-> state_r[next_r] == SL_FREE);
   assert property (state_r[head_r] == SL_FREE |-> state_r[!head_r] == SL_FREE);
 `endif

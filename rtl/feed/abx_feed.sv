@@ -29,6 +29,8 @@ module abx_feed
     output mx_blk_t                   o_mx,
     input  logic     [   NUM_CTX-1:0] i_ctx_abort,
     output logic     [   NUM_CTX-1:0] o_ctx_idle,
+    output logic                      o_skip_valid,
+    output logic     [PASS_SEQ_W-1:0] o_skip_seq,
     output logic                      o_err_valid,
     output job_err_t                  o_err
 );
@@ -403,6 +405,19 @@ module abx_feed
   // Drop a killed pass once both writers are past it
   assign skip = emit_valid && kill_r[emit_idx] && write_a_ptr_r != emit_ptr_r &&
       write_b_ptr_r != emit_ptr_r;
+
+  // Name a dropped pass to the accumulator, which then retires it without drains
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_skip_valid <= 1'b0;
+      o_skip_seq   <= '0;
+    end else begin
+      o_skip_valid <= skip;
+      if (skip) begin
+        o_skip_seq <= table_r[emit_idx].seq;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

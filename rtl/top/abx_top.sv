@@ -176,6 +176,8 @@ module abx_top
   // Passes
   logic                             pass_valid;
   logic                             feed_pass_ready;
+  logic                             feed_skip_valid;
+  logic      [PASS_SEQ_W-1:0]       feed_skip_seq;
   logic                             acc_pass_ready;
   pass_t                            pass;
   logic                             pass_done_valid;
@@ -571,6 +573,8 @@ module abx_top
     .o_mx               (mx_blk),
     .i_ctx_abort        (ctx_abort),
     .o_ctx_idle         (feed_ctx_idle),
+    .o_skip_valid       (feed_skip_valid),
+    .o_skip_seq         (feed_skip_seq),
     .o_err_valid        (feed_err_valid),
     .o_err              (feed_err)
   );
@@ -595,6 +599,8 @@ module abx_top
     .o_pass_ready       (acc_pass_ready),
     .i_pass             (pass),
     .i_feed_ready       (feed_pass_ready),
+    .i_skip_valid       (feed_skip_valid),
+    .i_skip_seq         (feed_skip_seq),
     .i_drain            (array_drain),
     .i_chk              (array_chk),
     .i_arr_err          (array_err),

@@ -140,6 +140,8 @@ module tb_acc;
       .o_pass_ready     (o_pass_ready),
       .i_pass           (i_pass),
       .i_feed_ready     (i_feed_ready),
+      .i_skip_valid     (1'b0),
+      .i_skip_seq       ('0),
       .i_drain          (i_drain),
       .i_chk            (i_chk),
       .i_arr_err        (i_arr_err),
