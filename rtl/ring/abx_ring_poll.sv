@@ -311,6 +311,7 @@ module abx_ring_poll
     end else if (rsp_live && !rsp_entry_r && !stale_r[rsp_qid_r] && idx_corrupt) begin
       own_err_valid = 1'b1;
       own_err.code  = LOG_RING_CORRUPT;
+      own_err.head  = rsp_idx_r;
       own_err.addr  = i_q_cfg[rsp_qid_r].avail_addr + 64'd2;
     end
   end

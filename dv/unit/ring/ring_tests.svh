@@ -402,8 +402,8 @@ task automatic t_queue_faults();
           // Backwards, then further ahead than the queue size
           exp_qerr_code[0] = LOG_RING_CORRUPT;
           exp_qerr_addr[0] = avail_base[0] + 2;
-          mem_wr(avail_base[0] + 2, 2,
-                 512'(fault == 0 ? avail_shadow[0] - 1 : avail_shadow[0] + qsize[0] + 1));
+          exp_qerr_head[0] = (fault == 0 ? avail_shadow[0] - 1 : avail_shadow[0] + qsize[0] + 1) & 'hFFFF;
+          mem_wr(avail_base[0] + 2, 2, 512'(exp_qerr_head[0]));
           db_req[0] = 1;
         end
         2, 3: begin
@@ -447,7 +447,8 @@ task automatic t_queue_faults();
           repeat (20) @(posedge clk);
           exp_qerr_code[0] = LOG_RING_CORRUPT;
           exp_qerr_addr[0] = avail_base[0] + 2;
-          mem_wr(avail_base[0] + 2, 2, 512'(avail_shadow[0] - 1));
+          exp_qerr_head[0] = (avail_shadow[0] - 1) & 'hFFFF;
+          mem_wr(avail_base[0] + 2, 2, 512'(exp_qerr_head[0]));
           q_accept_en[0] <= 1'b1;
           db_req[0] = 1;
         end

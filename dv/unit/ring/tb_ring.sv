@@ -158,6 +158,7 @@ module tb_ring;
   bit q_faulted[NQ];
   int exp_qerr_code[NQ];
   longint exp_qerr_addr[NQ];
+  int exp_qerr_head[NQ];
   int qerr_seen[NQ];
 
   // Per context
@@ -588,6 +589,11 @@ module tb_ring;
                 exp_qerr_code[q],
                 exp_qerr_addr[q]
                 ));
+        end
+        // RING_CORRUPT names the avail.idx it read
+        if (int'(qerr.code) == LOG_RING_CORRUPT && int'(qerr.head) != exp_qerr_head[q]) begin
+          error($sformatf("q%0d RING_CORRUPT head %0d, expected %0d", q, qerr.head,
+                          exp_qerr_head[q]));
         end
         q_faulted[q] = 1;
       end
