@@ -1124,7 +1124,10 @@ B, MX scales, bias or scale. It runs until the last D write of the job has its
 B response. It pauses while the job's first K step is fully loaded and the job
 waits only because passes of another job still occupy the array. When the count
 reaches 256 times a nonzero budget, the job aborts with BUDGET. Cycles used is
-floor(count / 256), so an OK job reports less than its budget.
+floor(count / 256), so an OK job reports less than its budget. The count of a
+job that fails or is aborted for any other reason stops when the failure or
+abort reaches the job, and its cycles used comes from that count. The drain of
+its outstanding transactions is not counted.
 
 The count starts inside the block up to 16 cycles before the request's
 o_m_axi_arvalid, and stops up to 8 cycles after the B handshake. Take T as the
