@@ -48,7 +48,8 @@ module abx_acc
     SL_WAIT   = 3'd3,
     SL_WRITE  = 3'd4,
     SL_STREAM = 3'd5,
-    SL_DONE   = 3'd6
+    SL_DONE   = 3'd6,
+    SL_OPEN   = 3'd7
   } slot_state_e;
 
   // Slots, one per tile buffer
@@ -79,6 +80,11 @@ module abx_acc
 
   // Preload
   logic                                                        pre_active_r;
+  logic                                                        pre_early_r;
+  logic                                                        pre_ready_r;
+  logic                                                        early_need;
+  logic                                                        early_start;
+  logic        [     SLOTS-1:0]                                lane_pre_begin;
   logic                                                        pre_slot_r;
   logic        [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_r;
   logic        [     OUT_W-1:0]                                pre_out_r;
@@ -154,14 +160,24 @@ module abx_acc
                         int'(line));
   endfunction
 
+  // FP blocks drain every 32 cycles from the start of a pass, faster than a refused preload
+  // can follow, so an FP pass after the first K step is preloaded before it is accepted. An
+  // integer pass drains once at its end, and its lanes hold that row while the preload ends.
+  assign early_need = i_pass_valid && is_fp(
+      i_pass.fmt
+  ) && !i_pass.first_k && !i_ctx_abort[i_pass.ctx];
+  assign early_start = early_need && state_r[next_r] == SL_FREE && !pre_active_r && !pre_ready_r;
+
   // Accept a pass into the next slot when no preload is under way
-  assign o_pass_ready = i_rst_n && state_r[next_r] == SL_FREE && !pre_active_r;
+  assign o_pass_ready = i_rst_n && state_r[next_r] == SL_FREE && !pre_active_r &&
+      (!early_need || pre_ready_r);
   assign accept = i_pass_valid && o_pass_ready && i_feed_ready;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_aborted[s] = state_r[s] != SL_FREE && (aborted_r[s] || i_ctx_abort[pass_r[s].ctx]);
       lane_start[s] = accept && next_r == 1'(s);
+      lane_pre_begin[s] = early_start && next_r == 1'(s);
       lane_slot[s].active = state_r[s] != SL_FREE;
       lane_slot[s].seq = pass_r[s].id[PASS_SEQ_W-1:0];
       lane_slot[s].is_fp = is_fp(pass_r[s].fmt);
@@ -174,6 +190,7 @@ module abx_acc
   for (genvar r = 0; r < ARRAY_ROWS; r++) begin : g_lane
     row_scale_t [MX_DEPTH-1:0] row_scale;
     logic                      start_loaded;
+    logic                      start_keep;
     logic                      pre_valid;
     logic                      pre_sum_valid;
 
@@ -186,6 +203,7 @@ module abx_acc
     end
 
     assign start_loaded = i_pass.first_k || (ROW_W + 1)'(r) >= i_pass.rows;
+    assign start_keep = pre_ready_r && (ROW_W + 1)'(r) < i_pass.rows;
     assign pre_valid = rsp_write && rsp_row == ROW_W'(r);
     assign pre_sum_valid = sum2_valid_r && sum2_row_r == ROW_W'(r);
 
@@ -195,6 +213,8 @@ module abx_acc
         .i_slot         (lane_slot),
         .i_start        (lane_start),
         .i_start_loaded (start_loaded),
+        .i_start_keep   (start_keep),
+        .i_pre_begin    (lane_pre_begin),
         .i_release_loads(lane_release),
         .i_pre_valid    (pre_valid),
         .i_pre_slot     (rsp_slot),
@@ -338,13 +358,19 @@ module abx_acc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pre_active_r <= 1'b0;
+      pre_early_r <= 1'b0;
+      pre_ready_r <= 1'b0;
       pre_slot_r <= 1'b0;
       pre_row_r <= '0;
       pre_out_r <= '0;
     end else begin
       pre_out_r <= pre_out_r + OUT_W'(pre_take) - OUT_W'(rsp_expect);
-      if (accept && !i_pass.first_k) begin
+      if (accept) begin
+        pre_ready_r <= 1'b0;
+      end
+      if (early_start || (accept && !i_pass.first_k && !pre_ready_r)) begin
         pre_active_r <= 1'b1;
+        pre_early_r <= early_start;
         pre_slot_r <= next_r;
         pre_row_r <= '0;
       end else if (pre_active_r) begin
@@ -353,6 +379,7 @@ module abx_acc
         end
         if (pre_issue_done && !sp_presented_r && pre_out_r == '0 && !pre_take) begin
           pre_active_r <= 1'b0;
+          pre_ready_r  <= pre_early_r;
         end
       end
     end
@@ -455,7 +482,8 @@ module abx_acc
   assign cols_left = pass_r[head_r].cols - beat_col;
   assign st_row_last = cols_left <= (COL_IDX_W + 1)'(POST_LANES);
   assign st_last = st_row_last && st_row_r + 1'b1 == pass_r[head_r].rows;
-  assign o_out_valid = out_presented_r || (state_r[head_r] == SL_STREAM && !slot_aborted[head_r]);
+  assign o_out_valid = out_presented_r ||
+      ((state_r[head_r] == SL_STREAM || state_r[head_r] == SL_OPEN) && !slot_aborted[head_r]);
 
   always_comb begin
     o_out = '0;
@@ -466,10 +494,19 @@ module abx_acc
     o_out.count = st_row_last ? (POST_W + 1)'(cols_left) : (POST_W + 1)'(POST_LANES);
     o_out.vec_half = pass_r[head_r].vec_half;
     o_out.row_last = st_row_last;
-    o_out.rb_last = st_last && pass_r[head_r].rb_last;
+    o_out.tile_last = st_last;
     o_out.job_last = st_last && pass_r[head_r].job_last;
     for (int v = 0; v < POST_LANES; v++) begin
       o_out.data[v] = beat_entries[v][31:0];
+    end
+
+    // A bad pass of the last K step sends one empty beat in its place, so post opens the
+    // row block in pass order and the retried tile lands in the same staging slot
+    if (state_r[head_r] == SL_OPEN) begin
+      o_out.count = '0;
+      o_out.row_last = 1'b0;
+      o_out.tile_last = 1'b0;
+      o_out.job_last = 1'b0;
     end
   end
 
@@ -546,10 +583,13 @@ module abx_acc
         end
         unique case (state_r[s])
           SL_FREE: begin
+            if (lane_pre_begin[s]) begin
+              failed_r[s] <= 1'b0;
+            end
             if (lane_start[s]) begin
               state_r[s] <= SL_RUN;
               arr_bad_r[s] <= 1'b0;
-              failed_r[s] <= 1'b0;
+              failed_r[s] <= pre_ready_r && failed_r[s];
               aborted_r[s] <= 1'b0;
               bad_r[s] <= 1'b0;
             end
@@ -569,8 +609,10 @@ module abx_acc
           end
           SL_WAIT: begin
             if (head_r == 1'(s)) begin
-              if (slot_aborted[s] || bad_r[s] || failed_r[s]) begin
+              if (slot_aborted[s] || failed_r[s]) begin
                 state_r[s] <= SL_DONE;
+              end else if (bad_r[s]) begin
+                state_r[s] <= (pass_r[s].last_k && !pass_r[s].retry) ? SL_OPEN : SL_DONE;
               end else if (pass_r[s].last_k) begin
                 state_r[s] <= SL_STREAM;
               end else begin
@@ -588,6 +630,11 @@ module abx_acc
               state_r[s] <= SL_DONE;
             end
           end
+          SL_OPEN: begin
+            if ((o_out_valid && i_out_ready) || (slot_aborted[s] && !out_presented_r)) begin
+              state_r[s] <= SL_DONE;
+            end
+          end
           SL_DONE: begin
             state_r[s] <= SL_FREE;
           end
@@ -601,7 +648,7 @@ module abx_acc
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (lane_start[s]) begin
+      if (lane_start[s] || lane_pre_begin[s]) begin
         pass_r[s] <= i_pass;
       end
     end
@@ -694,6 +741,10 @@ module abx_acc
   // MX records never overrun the queue
   assert property (i_mx_valid |-> !mx_valid_r[mx_wr_r])
   else $error("abx_acc: MX record queue overflow");
+
+  // A preloaded FP pass starts with every partial sum in its tile buffer
+  assert property (accept && pre_ready_r |-> !pre_active_r && pre_slot_r == next_r);
+  assert property (pre_ready_r |-> state_r[next_r] == SL_FREE);
 
   // Passes finish in order, one at a time
   assert property (done_fire |-> state_r[!head_r] != SL_DONE);

@@ -11,6 +11,8 @@ module abx_acc_lane
     input  lane_slot_t [     SLOTS-1:0]                 i_slot,
     input  logic       [     SLOTS-1:0]                 i_start,
     input  logic                                        i_start_loaded,
+    input  logic                                        i_start_keep,
+    input  logic       [     SLOTS-1:0]                 i_pre_begin,
     input  logic       [     SLOTS-1:0]                 i_release_loads,
     input  logic                                        i_pre_valid,
     input  logic                                        i_pre_slot,
@@ -590,7 +592,18 @@ module abx_acc_lane
       loaded_r <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (i_start[s]) begin
+        if (i_start[s] && i_start_keep) begin
+          // Partial sums preloaded ahead of the start stay in place
+          arrived_r[s] <= 1'b0;
+          bad_r[s] <= 1'b0;
+          blocks_r[s] <= '0;
+          flight_r[s] <= '0;
+          verified_r[s] <= 1'b0;
+          sum_pend_r[s] <= sum_pend_r[s] - PEND_W'(i_pre_sum_valid && i_pre_sum_slot == 1'(s));
+          if (i_pre_sum_valid && i_pre_sum_slot == 1'(s)) begin
+            pre_sum_r[s] <= pre_sum_r[s] + i_pre_sum;
+          end
+        end else if (i_start[s]) begin
           arrived_r[s] <= 1'b0;
           bad_r[s] <= 1'b0;
           blocks_r[s] <= '0;
@@ -599,6 +612,10 @@ module abx_acc_lane
           pre_sum_r[s] <= '0;
           verified_r[s] <= 1'b0;
           loaded_r[s] <= i_start_loaded ? '1 : '0;
+        end else if (i_pre_begin[s]) begin
+          sum_pend_r[s] <= '0;
+          pre_sum_r[s]  <= '0;
+          loaded_r[s]   <= '0;
         end else begin
           if (arrived_set[s]) begin
             arrived_r[s] <= 1'b1;
@@ -633,7 +650,7 @@ module abx_acc_lane
   // Write the tile buffers: clear at a start, preload lines, folded sums
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (i_start[s]) begin
+      if (i_start[s] && !i_start_keep) begin
         buf_r[s] <= '0;
       end else begin
         if (i_pre_valid && i_pre_slot == 1'(s)) begin

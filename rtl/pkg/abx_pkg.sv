@@ -360,7 +360,7 @@ package abx_pkg;
     logic [POST_W:0]             count;
     logic                        vec_half;
     logic                        row_last;
-    logic                        rb_last;
+    logic                        tile_last;
     logic                        job_last;
     logic [POST_LANES-1:0][31:0] data;
   } acc_out_t;

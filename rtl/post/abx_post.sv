@@ -21,6 +21,8 @@ module abx_post
     output rb_t                    o_rb,
     input  logic                   i_slot_free_valid,
     input  logic                   i_slot_free,
+    output logic                   o_vec_release_valid,
+    output logic                   o_vec_release_half,
     input  logic     [NUM_CTX-1:0] i_ctx_abort,
     output logic     [NUM_CTX-1:0] o_ctx_idle,
     output logic                   o_err_valid,
@@ -42,6 +44,8 @@ module abx_post
   localparam int unsigned WAY_W = (VEC_WAYS > 1) ? $clog2(VEC_WAYS) : 1;
   localparam int unsigned VLINE_W = (VEC_LINES > 1) ? $clog2(VEC_LINES) : 1;
   localparam int unsigned SCOL_W = $clog2(SUPER_N);
+  localparam int unsigned SUPER_M_SHIFT = $clog2(SUPER_M);
+  localparam int unsigned RB_TILES_W = $clog2(TILES_N + 1);
   localparam int unsigned LOFF_W = $clog2(LINE_VALS);
   localparam int unsigned LBYTE_W = $clog2(LINE_BYTES);
   localparam int unsigned KIND_BIAS = 0;
@@ -51,15 +55,35 @@ module abx_post
 
   // Beat fields that travel beside the lanes
   typedef struct packed {
-    ctx_t            ctx;
-    logic [15:0]     m;
-    logic [15:0]     n0;
-    logic [POST_W:0] count;
-    logic            row_last;
-    logic            rb_last;
-    logic            job_last;
-    fmt_out_e        out_fmt;
+    ctx_t                  ctx;
+    logic [15:0]           m;
+    logic [15:0]           n0;
+    logic [POST_W:0]       count;
+    logic                  row_last;
+    logic                  tile_last;
+    logic                  job_last;
+    logic                  vec_half;
+    fmt_out_e              out_fmt;
+    logic [ROW_W:0]        rb_rows;
+    logic [SUPER_N_W-1:0]  rb_cols;
+    logic [RB_TILES_W-1:0] rb_tiles;
+    logic                  rb_release;
   } side_t;
+
+  // Row block held in a staging slot
+  typedef struct packed {
+    ctx_t                  ctx;
+    logic [15:0]           m0;
+    logic [15:0]           n0;
+    logic [ROW_W:0]        rows;
+    logic [SUPER_N_W-1:0]  cols;
+    logic [RB_TILES_W-1:0] tiles;
+    logic [RB_TILES_W-1:0] landed;
+    fmt_out_e              out_fmt;
+    logic                  job_last;
+    logic                  release_vec;
+    logic                  vec_half;
+  } slot_t;
 
   typedef struct packed {
     side_t                       side;
@@ -68,6 +92,7 @@ module abx_post
 
   typedef struct packed {
     ctx_t                   ctx;
+    logic                   slot;
     line_addr_t             addr;
     logic [CW_PER_LINE-1:0] cw_en;
     line_t                  data;
@@ -130,18 +155,21 @@ module abx_post
   logic                                                                  out_pop;
 
   // Packer
-  logic                                                                  cur_slot_r;
   slot_state_e [                   1:0]                                  slot_state_r;
-  ctx_t        [                   1:0]                                  slot_ctx_r;
+  slot_t       [                   1:0]                                  slot_r;
+  logic        [                   1:0]                                  slot_younger_r;
+  logic        [                   1:0][  WQ_CNT_W-1:0]                  slot_writes_r;
   logic                                                                  acc_valid_r;
   logic                                                                  acc_done_r;
   ctx_t                                                                  acc_ctx_r;
+  logic                                                                  acc_slot_r;
   line_addr_t                                                            acc_addr_r;
   line_t                                                                 acc_data_r;
   logic        [        LINE_BYTES-1:0]                                  acc_be_r;
-  logic                                                                  rb_pend_r;
-  rb_t                                                                   rb_r;
   logic                                                                  rb_presented_r;
+  logic                                                                  rb_slot_r;
+  logic                                                                  release_valid_r;
+  logic                                                                  release_half_r;
 
   // Write queue
   logic                                                                  wq_push;
@@ -186,8 +214,24 @@ module abx_post
   assign head_vline = VLINE_W'(head_col >> LOFF_W);
   assign head_way = way_of(head_vline);
   assign head_offset = head_col[LOFF_W-1:0];
-  assign need[KIND_BIAS] = head_fmt.out_fmt != OUT_INT32 && head_fmt.bias_en;
-  assign need[KIND_SCALE] = head_fmt.out_fmt != OUT_INT32 && head_fmt.scale_en;
+  assign need[KIND_BIAS] = head_fmt.out_fmt != OUT_INT32 && head_fmt.bias_en && head.count != '0;
+  assign need[KIND_SCALE] = head_fmt.out_fmt != OUT_INT32 && head_fmt.scale_en && head.count != '0;
+
+  // Size the head beat's row block from the job
+  logic [         15:0] head_rb_m0;
+  logic [         15:0] head_st_n0;
+  logic [         15:0] head_m_left;
+  logic [         15:0] head_n_left;
+  logic [SUPER_N_W-1:0] head_rb_cols;
+  logic                 head_st_last;
+
+  assign head_rb_m0 = head.m & ~16'(ARRAY_ROWS - 1);
+  assign head_st_n0 = head.n0 & ~16'(SUPER_N - 1);
+  assign head_m_left = i_job[head.ctx].cmd.m - head_rb_m0;
+  assign head_n_left = i_job[head.ctx].cmd.n - head_st_n0;
+  assign head_rb_cols = (head_n_left >= 16'(SUPER_N)) ? SUPER_N_W'(SUPER_N) :
+      head_n_left[SUPER_N_W-1:0];
+  assign head_st_last = head_m_left <= 16'(ARRAY_ROWS) || head_rb_m0[SUPER_M_SHIFT-1:ROW_W] == '1;
 
   // Vector lines of one tile row map to distinct ways
   function automatic logic [WAY_W-1:0] way_of(logic [VLINE_W-1:0] line);
@@ -256,8 +300,8 @@ module abx_post
       .o_data ({rsp_kind, rsp_way, rsp_tag})
   );
 
-  // Drop every line at the end of a row block, and the lines of an aborted context
-  assign invalidate = dispatch && head.rb_last;
+  // Drop every line when a vector half is released, and the lines of an aborted context
+  assign invalidate = release_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,9 +363,20 @@ module abx_post
           n0: head.n0,
           count: head.count,
           row_last: head.row_last,
-          rb_last: head.rb_last,
+          tile_last: head.tile_last,
           job_last: head.job_last,
-          out_fmt: head_fmt.out_fmt
+          vec_half: head.vec_half,
+          out_fmt: head_fmt.out_fmt,
+          rb_rows:
+          (
+          head_m_left >= 16'(ARRAY_ROWS)
+          ) ?
+          (ROW_W + 1)'(ARRAY_ROWS)
+          :
+          head_m_left[ROW_W:0],
+          rb_cols: head_rb_cols,
+          rb_tiles: RB_TILES_W'((head_rb_cols + SUPER_N_W'(ARRAY_COLS - 1)) >> COL_W),
+          rb_release: (head_fmt.bias_en || head_fmt.scale_en) && head_st_last
       };
 
   // Carry the beat fields beside the lanes
@@ -372,6 +427,13 @@ module abx_post
   // Place a finished beat in its staging row, densely in the output format
   side_t                       beat;
   logic                        beat_aborted;
+  logic                        beat_empty;
+  logic       [          15:0] beat_rb_m0;
+  logic       [          15:0] beat_st_n0;
+  logic       [           1:0] beat_match;
+  logic                        beat_hit;
+  logic                        beat_slot;
+  logic                        free_slot;
   logic       [     ROW_W-1:0] beat_row;
   logic       [    SCOL_W-1:0] beat_col;
   logic       [           2:0] beat_bytes;
@@ -388,12 +450,28 @@ module abx_post
 
   assign beat = out_beat.side;
   assign beat_aborted = i_ctx_abort[beat.ctx];
+  assign beat_empty = beat.count == '0;
+
+  // Find the slot of the beat's row block, or open the free slot for it
+  assign beat_rb_m0 = beat.m & ~16'(ARRAY_ROWS - 1);
+  assign beat_st_n0 = beat.n0 & ~16'(SUPER_N - 1);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      beat_match[s] = slot_state_r[s] == SLOT_FILL && slot_r[s].ctx == beat.ctx &&
+          slot_r[s].m0 == beat_rb_m0 && slot_r[s].n0 == beat_st_n0;
+    end
+  end
+
+  assign beat_hit = beat_match != '0;
+  assign free_slot = slot_state_r[0] != SLOT_FREE;
+  assign beat_slot = beat_hit ? beat_match[1] : free_slot;
   assign beat_row = beat.m[ROW_W-1:0];
   assign beat_col = beat.n0[SCOL_W-1:0];
   assign beat_bytes = out_bytes(beat.out_fmt);
   assign beat_offset = (SCOL_W + 2)'(beat_col) * (SCOL_W + 2)'(beat_bytes);
   assign beat_first = beat_offset[LBYTE_W-1:0];
-  assign beat_addr = line_addr_t'(STAGE_BASE + int'(cur_slot_r) * STAGE_SLOT_LINES +
+  assign beat_addr = line_addr_t'(STAGE_BASE + int'(beat_slot) * STAGE_SLOT_LINES +
                                   int'(beat_row) * STAGE_ROW_LINES + (int'(beat_offset) >> LBYTE_W));
 
   always_comb begin
@@ -412,13 +490,15 @@ module abx_post
     end
   end
 
-  // Merge beats of one staging line; flush a line when the next beat leaves it
-  assign slot_open = slot_state_r[cur_slot_r] != SLOT_HANDED && !rb_pend_r;
-  assign flush_old = acc_valid_r && (acc_done_r || (out_valid && !beat_aborted && slot_open &&
-                                                    beat_addr != acc_addr_r) ||
+  // Merge beats of one staging line; flush a line when the next beat leaves it. An empty
+  // beat only opens its row block.
+  assign slot_open = beat_hit || slot_state_r[free_slot] == SLOT_FREE;
+  assign flush_old = acc_valid_r && (acc_done_r || (out_valid && !beat_aborted && !beat_empty &&
+                                                    slot_open && beat_addr != acc_addr_r) ||
                                      i_ctx_abort[acc_ctx_r]);
   assign beat_take = out_valid && !beat_aborted && slot_open &&
-      (!acc_valid_r || (flush_old && wq_ready) || (!acc_done_r && beat_addr == acc_addr_r));
+      (beat_empty || !acc_valid_r || (flush_old && wq_ready) ||
+       (!acc_done_r && beat_addr == acc_addr_r));
   assign out_pop = out_valid && (beat_aborted || beat_take);
   assign merged_data = (acc_valid_r && !flush_old) ? (acc_data_r & ~be_mask(
       beat_be
@@ -442,23 +522,31 @@ module abx_post
   endfunction
 
   assign wq_push = flush_old && !i_ctx_abort[acc_ctx_r] && wq_ready;
-  assign wq_in   = '{ctx: acc_ctx_r, addr: acc_addr_r, cw_en: cw_of(acc_be_r), data: acc_data_r};
+  assign wq_in = '{
+          ctx: acc_ctx_r,
+          slot: acc_slot_r,
+          addr: acc_addr_r,
+          cw_en: cw_of(acc_be_r),
+          data: acc_data_r
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_valid_r <= 1'b0;
       acc_done_r <= 1'b0;
       acc_ctx_r <= '0;
+      acc_slot_r <= 1'b0;
       acc_addr_r <= '0;
       acc_be_r <= '0;
     end else begin
       if (flush_old && (wq_ready || i_ctx_abort[acc_ctx_r])) begin
         acc_valid_r <= 1'b0;
       end
-      if (beat_take) begin
+      if (beat_take && !beat_empty) begin
         acc_valid_r <= 1'b1;
         acc_done_r <= beat.row_last || merged_be == '1;
         acc_ctx_r <= beat.ctx;
+        acc_slot_r <= beat_slot;
         acc_addr_r <= beat_addr;
         acc_be_r <= merged_be;
       end
@@ -466,7 +554,7 @@ module abx_post
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_take) begin
+    if (beat_take && !beat_empty) begin
       acc_data_r <= merged_data;
     end
   end
@@ -515,67 +603,123 @@ module abx_post
     end
   end
 
-  // Hand a finished row block to the store, then move to the other slot
-  logic rb_hand;
-  logic rb_drop;
+  // Hand row blocks to the store in the order they were opened, each once all its tiles
+  // have landed and its staging writes have left the queue
+  logic [1:0] slot_done;
+  logic [1:0] slot_idle;
+  logic [1:0] hand_ok;
+  logic       hand_slot;
+  logic       rb_hand;
+  logic [1:0] slot_leave;
 
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_done[s] = slot_state_r[s] == SLOT_FILL && slot_r[s].landed == slot_r[s].tiles;
+      slot_idle[s] = !(acc_valid_r && acc_slot_r == 1'(s)) && slot_writes_r[s] == '0;
+      hand_ok[s] = slot_done[s] && slot_idle[s] && !slot_younger_r[s] &&
+          !i_ctx_abort[slot_r[s].ctx];
+    end
+  end
+
+  assign hand_slot = rb_presented_r ? rb_slot_r : !hand_ok[0];
+  assign o_rb_valid = rb_presented_r || hand_ok != '0;
   assign rb_hand = o_rb_valid && i_rb_ready;
-  assign o_rb_valid = rb_presented_r ||
-      (rb_pend_r && !acc_valid_r && wq_count == '0 && !i_ctx_abort[rb_r.ctx]);
-  assign o_rb = rb_r;
-  assign rb_drop = rb_pend_r && !rb_presented_r && i_ctx_abort[rb_r.ctx];
+
+  always_comb begin
+    o_rb = '0;
+    o_rb.ctx = slot_r[hand_slot].ctx;
+    o_rb.slot = hand_slot;
+    o_rb.m0 = slot_r[hand_slot].m0;
+    o_rb.rows = slot_r[hand_slot].rows;
+    o_rb.n0 = slot_r[hand_slot].n0;
+    o_rb.cols = slot_r[hand_slot].cols;
+    o_rb.out_fmt = slot_r[hand_slot].out_fmt;
+    o_rb.job_last = slot_r[hand_slot].job_last;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rb_presented_r <= 1'b0;
+      rb_slot_r <= 1'b0;
     end else begin
       rb_presented_r <= o_rb_valid && !i_rb_ready;
+      rb_slot_r <= hand_slot;
+    end
+  end
+
+  // Slots leave the fill state when handed, or when their context is aborted
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_leave[s] = slot_state_r[s] == SLOT_FILL && ((rb_hand && hand_slot == 1'(s)) ||
+          (i_ctx_abort[slot_r[s].ctx] && !(rb_presented_r && rb_slot_r == 1'(s))));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_slot_r <= 1'b0;
-      slot_state_r <= '{default: SLOT_FREE};
-      slot_ctx_r <= '0;
-      rb_pend_r <= 1'b0;
-      rb_r <= '0;
+      slot_state_r   <= '{default: SLOT_FREE};
+      slot_younger_r <= '0;
+      slot_writes_r  <= '0;
     end else begin
       for (int s = 0; s < 2; s++) begin
-        if (slot_state_r[s] == SLOT_FILL && i_ctx_abort[slot_ctx_r[s]] &&
-            !(rb_presented_r && rb_r.slot == 1'(s))) begin
-          slot_state_r[s] <= SLOT_FREE;
+        slot_writes_r[s] <= slot_writes_r[s] + WQ_CNT_W'(wq_push && acc_slot_r == 1'(s)) -
+            WQ_CNT_W'(wq_pop && wq_head.slot == 1'(s));
+        if (slot_leave[s]) begin
+          slot_state_r[s] <= (rb_hand && hand_slot == 1'(s)) ? SLOT_HANDED : SLOT_FREE;
+          slot_younger_r[~1'(s)] <= 1'b0;
         end
         if (i_slot_free_valid && i_slot_free == 1'(s)) begin
           slot_state_r[s] <= SLOT_FREE;
         end
       end
-      if (beat_take) begin
-        slot_state_r[cur_slot_r] <= SLOT_FILL;
-        slot_ctx_r[cur_slot_r]   <= beat.ctx;
-        if (beat.rb_last) begin
-          rb_pend_r <= 1'b1;
-          rb_r.ctx <= beat.ctx;
-          rb_r.slot <= cur_slot_r;
-          rb_r.m0 <= beat.m & ~16'(ARRAY_ROWS - 1);
-          rb_r.rows <= (ROW_W + 1)'(beat_row) + 1'b1;
-          rb_r.n0 <= beat.n0 & ~16'(SUPER_N - 1);
-          rb_r.cols <= SUPER_N_W'(beat_col) + SUPER_N_W'(beat.count);
-          rb_r.out_fmt <= beat.out_fmt;
-          rb_r.job_last <= beat.job_last;
-        end
-      end
-      if (rb_hand) begin
-        rb_pend_r <= 1'b0;
-        slot_state_r[rb_r.slot] <= SLOT_HANDED;
-        cur_slot_r <= !rb_r.slot;
-      end
-      if (rb_drop) begin
-        rb_pend_r <= 1'b0;
-        slot_state_r[rb_r.slot] <= SLOT_FREE;
+      if (beat_take && !beat_hit) begin
+        slot_state_r[beat_slot] <= SLOT_FILL;
+        slot_younger_r[beat_slot] <= slot_state_r[!beat_slot] == SLOT_FILL &&
+            !slot_leave[!beat_slot];
       end
     end
   end
+
+  // Open a row block on its first beat and count its tiles as they land
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else if (beat_take) begin
+      if (!beat_hit) begin
+        slot_r[beat_slot].ctx <= beat.ctx;
+        slot_r[beat_slot].m0 <= beat_rb_m0;
+        slot_r[beat_slot].n0 <= beat_st_n0;
+        slot_r[beat_slot].rows <= beat.rb_rows;
+        slot_r[beat_slot].cols <= beat.rb_cols;
+        slot_r[beat_slot].tiles <= beat.rb_tiles;
+        slot_r[beat_slot].landed <= RB_TILES_W'(beat.tile_last);
+        slot_r[beat_slot].out_fmt <= beat.out_fmt;
+        slot_r[beat_slot].job_last <= beat.job_last;
+        slot_r[beat_slot].release_vec <= beat.rb_release;
+        slot_r[beat_slot].vec_half <= beat.vec_half;
+      end else begin
+        slot_r[beat_slot].landed <= slot_r[beat_slot].landed + RB_TILES_W'(beat.tile_last);
+        if (beat.job_last) begin
+          slot_r[beat_slot].job_last <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Release the vector half once the last row block of its super-tile is handed, because
+  // every beat that reads its lines has then left the lanes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+      release_half_r  <= 1'b0;
+    end else begin
+      release_valid_r <= rb_hand && slot_r[hand_slot].release_vec;
+      release_half_r  <= slot_r[hand_slot].vec_half;
+    end
+  end
+
+  assign o_vec_release_valid = release_valid_r;
+  assign o_vec_release_half  = release_half_r;
 
   // Report a poisoned vector line
   always_ff @(posedge i_clk) begin
@@ -612,10 +756,9 @@ module abx_post
       o_ctx_idle[c] = beats_r[c] == '0 && wq_ctx_r[c] == '0 &&
           !(acc_valid_r && acc_ctx_r == CTX_W'(c)) &&
           !(fill_busy_r && fill_ctx_r == CTX_W'(c)) &&
-          !(rb_pend_r && rb_r.ctx == CTX_W'(c)) &&
-          !(rb_presented_r && rb_r.ctx == CTX_W'(c));
+          !(rb_presented_r && slot_r[rb_slot_r].ctx == CTX_W'(c));
       for (int s = 0; s < 2; s++) begin
-        if (slot_state_r[s] == SLOT_FILL && slot_ctx_r[s] == CTX_W'(c)) begin
+        if (slot_state_r[s] == SLOT_FILL && slot_r[s].ctx == CTX_W'(c)) begin
           o_ctx_idle[c] = 1'b0;
         end
       end
@@ -624,7 +767,7 @@ module abx_post
 
   // Only the output fields of the format word and the data of a response are used
   logic unused;
-  assign unused = ^{i_sp_rsp_valid, i_sp_rsp.corrected, out_ready, out_count, in_count, lane_valid,
+  assign unused = ^{i_sp_rsp_valid, i_sp_rsp.corrected, out_ready, out_count, in_count, lane_valid, wq_count,
                     head_fmt.reserved, head_fmt.ordered, head_fmt.trans_a, head_fmt.trans_b,
                     head_fmt.in_fmt};
 
@@ -646,6 +789,17 @@ module abx_post
 
   // A slot is handed back only after it was handed over
   assert property (i_slot_free_valid |-> slot_state_r[i_slot_free] == SLOT_HANDED);
+
+  // A row block never gets more tiles than it holds, and is handed whole
+  for (genvar s = 0; s < 2; s++) begin : g_slot_check
+    assert property (slot_state_r[s] == SLOT_FILL |-> slot_r[s].landed <= slot_r[s].tiles);
+    assert property (rb_hand && hand_slot == 1'(s) |-> slot_done[s]);
+  end
+
+  // Two open row blocks are ordered, one older and one younger
+  assert property (slot_younger_r != 2'b11);
+  assert property (slot_younger_r[0] |-> slot_state_r[0] == SLOT_FILL);
+  assert property (slot_younger_r[1] |-> slot_state_r[1] == SLOT_FILL);
 `endif
 
 endmodule

@@ -25,6 +25,8 @@ module abx_seq
     input  logic                      i_pass_done_bad,
     input  logic                      i_stored_valid,
     input  ctx_t                      i_stored_ctx,
+    input  logic                      i_vec_release_valid,
+    input  logic                      i_vec_release_half,
     input  logic     [   NUM_CTX-1:0] i_ctx_abort,
     output logic     [   NUM_CTX-1:0] o_ctx_idle,
     output logic     [   NUM_CTX-1:0] o_ctx_run,
@@ -89,6 +91,7 @@ module abx_seq
   logic     [     HALVES-1:0] vec_busy_r;
   ctx_t                       vec_ctx_r         [ HALVES];
   logic     [     HALVES-1:0] vec_hold_r;
+  logic     [     HALVES-1:0] vec_post_r;
   logic     [  VEC_KINDS-1:0] vec_ld_out_r      [ HALVES];
   logic     [     HALVES-1:0] vec_free;
   logic     [     HALVES-1:0] vec_loaded;
@@ -294,7 +297,7 @@ module abx_seq
         end
       end
       vec_loaded[vec] = vec_busy_r[vec] && (vec_ld_out_r[vec] == '0);
-      vec_retire[vec] = vec_loaded[vec] && !vec_hold_r[vec] && !vec_used[vec];
+      vec_retire[vec] = vec_loaded[vec] && !vec_hold_r[vec] && !vec_used[vec] && !vec_post_r[vec];
       vec_free[vec]   = !vec_busy_r[vec];
     end
   end
@@ -303,6 +306,7 @@ module abx_seq
     if (!i_rst_n) begin
       vec_busy_r <= '0;
       vec_hold_r <= '0;
+      vec_post_r <= '0;
       for (int vec = 0; vec < HALVES; vec++) begin
         vec_ctx_r[vec] <= '0;
         vec_ld_out_r[vec] <= '0;
@@ -327,9 +331,14 @@ module abx_seq
         if (vec_retire[vec]) begin
           vec_busy_r[vec] <= 1'b0;
         end
+        // Post-processing releases a half once it has read its last line
+        if ((i_vec_release_valid && i_vec_release_half == vec[0]) || halt[vec_ctx_r[vec]]) begin
+          vec_post_r[vec] <= 1'b0;
+        end
         if (claim_valid && claim_vec && claim_step.vec_idx == vec[0]) begin
           vec_busy_r[vec] <= 1'b1;
           vec_hold_r[vec] <= 1'b1;
+          vec_post_r[vec] <= 1'b1;
           vec_ctx_r[vec]  <= claim_step.ctx;
         end
         if (unhold_valid && unhold_vec == vec[0]) begin
@@ -509,6 +518,10 @@ module abx_seq
 
   // A pass reads only a loaded half
   assert property (pass_commit_valid |-> half_ready[pass_commit_half]);
+
+  // Post-processing releases only a vector half it was given
+  assert property (i_vec_release_valid |-> vec_busy_r[i_vec_release_half] &&
+                   vec_post_r[i_vec_release_half]);
 
   // The budget clock runs only for a job this unit holds or stores
   assert property (o_ctx_run != '0 |-> (o_ctx_run & ~pending_r) == '0);

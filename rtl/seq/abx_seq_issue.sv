@@ -59,6 +59,12 @@ module abx_seq_issue
   // Partial-sum tiles with a pass outstanding
   logic     [    TILES-1:0] tile_busy_r;
 
+  // Row bands of the last K step, numbered in issue order
+  logic     [ PASS_IDS-1:0] ent_last_r;
+  logic     [   BAND_W-1:0] ent_band_r       [PASS_IDS];
+  logic     [   BAND_W-1:0] band_r;
+  logic                     band_hold;
+
   // Retry selection
   logic     [ PASS_IDS-1:0] waiting;
   logic                     retry_any;
@@ -163,12 +169,24 @@ module abx_seq_issue
 
   assign retry_abort = i_ctx_abort[ent_ctx_r[retry_id]];
 
+  // Hold a band of the last K step while a pass two bands back is still out. A retried pass
+  // then meets at most one later band in post-processing, which has a staging slot for it.
+  always_comb begin
+    band_hold = 1'b0;
+    for (int id = 0; id < PASS_IDS; id++) begin
+      if (ent_valid_r[id] && ent_last_r[id] && ent_band_r[id] == band_r - BAND_W'(2)) begin
+        band_hold = 1'b1;
+      end
+    end
+    band_hold = band_hold && i_step[half_r].last_k;
+  end
+
   // Issue retries first, then the tiles of the half in row-block order
   assign out_free = !pass_valid_r || (i_feed_ready && i_acc_ready);
   assign retry_go = retry_any && !retry_abort && out_free && retry_id_free;
   assign retry_drop = retry_any && retry_abort;
   assign normal_go = !retry_any && out_free && id_free && i_half_open[half_r] &&
-      i_half_ready[half_r] && !i_ctx_abort[step_ctx] && !tile_busy_r[tile];
+      i_half_ready[half_r] && !i_ctx_abort[step_ctx] && !tile_busy_r[tile] && !band_hold;
   assign commit = retry_go || normal_go;
 
   assign gen_half = retry_any ? ent_half_r[retry_id] : half_r;
@@ -186,6 +204,15 @@ module abx_seq_issue
   assign done_final = i_pass_done_valid && !done_again;
   assign done_fail = i_pass_done_valid && i_pass_done_bad && done_was_retry &&
       !i_ctx_abort[done_ctx];
+
+  // Number the bands of the last K step
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      band_r <= '0;
+    end else if (normal_go && i_step[half_r].last_k && tn_r == tn_last) begin
+      band_r <= band_r + 1'b1;
+    end
+  end
 
   // Walk tiles and halves
   always_ff @(posedge i_clk) begin
@@ -247,6 +274,15 @@ module abx_seq_issue
       ent_half_r[id_next_r]  <= gen_half;
       ent_tile_r[id_next_r]  <= gen_pass.tile;
       ent_retry_r[id_next_r] <= retry_any;
+      ent_band_r[id_next_r]  <= retry_any ? ent_band_r[retry_id] : band_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_last_r <= '0;
+    end else if (commit) begin
+      ent_last_r[id_next_r] <= gen_pass.last_k;
     end
   end
 
@@ -337,6 +373,11 @@ module abx_seq_issue
 
   // A pass reads only a loaded half
   assert property (commit |-> i_half_ready[gen_half]);
+
+  // Outstanding passes of the last K step span at most the current band and two before it
+  for (genvar id = 0; id < PASS_IDS; id++) begin : g_band_check
+    assert property (ent_valid_r[id] && ent_last_r[id] |-> band_r - ent_band_r[id] <= BAND_W'(2));
+  end
 
   // Pass ids never alias
   assert property (normal_go |-> !ent_valid_r[id_next_r]);

@@ -40,7 +40,6 @@ module abx_seq_load
   localparam int unsigned WORD_W = 32;
   localparam int unsigned STEP_W = 48;
   localparam int unsigned OFFSET_W = 18;
-  localparam int unsigned KB_W = 12;
   localparam int unsigned MUL_W = 16;
   localparam int unsigned MUL_CNT_W = $clog2(MUL_W);
   localparam int unsigned KSTEP_BLOCKS = K_STEP / 32;
@@ -95,12 +94,12 @@ module abx_seq_load
   logic                        mx_r;
   logic                        bias_en_r;
   logic                        scale_en_r;
-  logic        [         15:0] m_r;
   logic        [         15:0] n_r;
   logic        [         15:0] k_r;
   logic        [   WORD_W-1:0] lda_r;
   logic        [   WORD_W-1:0] ldb_r;
-  logic        [     KB_W-1:0] kb_r;
+  logic        [   WORD_W-1:0] mx_pitch_a_r;
+  logic        [   WORD_W-1:0] mx_pitch_b_r;
   logic        [   ADDR_W-1:0] bias_addr_r;
   logic        [   ADDR_W-1:0] scale_addr_r;
 
@@ -305,13 +304,13 @@ module abx_seq_load
       LD_MX_A: begin
         if (trans_a_r) begin
           req.addr = add_offset(walk_r[GEN_MX_A], OFFSET_W'(m0_r));
-          req.stride = 36'(m_r);
+          req.stride = 36'(mx_pitch_a_r);
           req.row_bytes = 16'(st_rows);
           req.rows = 16'(kb_len);
           req.dst_pitch = 8'(MX_PITCH_A_T);
         end else begin
           req.addr = add_offset(walk_r[GEN_MX_A], OFFSET_W'(kb0));
-          req.stride = 36'(kb_r);
+          req.stride = 36'(mx_pitch_a_r);
           req.row_bytes = 16'(kb_len);
           req.rows = 16'(st_rows);
           req.dst_pitch = 8'(MX_PITCH_NT);
@@ -321,13 +320,13 @@ module abx_seq_load
       LD_MX_B: begin
         if (trans_b_r) begin
           req.addr = add_offset(walk_r[GEN_MX_B], OFFSET_W'(kb0));
-          req.stride = 36'(kb_r);
+          req.stride = 36'(mx_pitch_b_r);
           req.row_bytes = 16'(kb_len);
           req.rows = 16'(st_cols);
           req.dst_pitch = 8'(MX_PITCH_NT);
         end else begin
           req.addr = add_offset(walk_r[GEN_MX_B], OFFSET_W'(n0_r));
-          req.stride = 36'(n_r);
+          req.stride = 36'(mx_pitch_b_r);
           req.row_bytes = 16'(st_cols);
           req.rows = 16'(kb_len);
           req.dst_pitch = 8'(MX_PITCH_B_T);
@@ -435,11 +434,15 @@ module abx_seq_load
       logic four;
       logic [WORD_W-1:0] lda_bytes;
       logic [WORD_W-1:0] ldb_bytes;
-      logic [KB_W-1:0] kb;
+      logic [WORD_W-1:0] pitch_a;
+      logic [WORD_W-1:0] pitch_b;
       four = (job.cmd.fmt.in_fmt == FMT_INT4) || (job.cmd.fmt.in_fmt == FMT_MXFP4);
       lda_bytes = four ? job.cmd.lda >> 1 : job.cmd.lda;
       ldb_bytes = four ? job.cmd.ldb >> 1 : job.cmd.ldb;
-      kb = KB_W'((17'(job.cmd.k) + 17'd31) >> 5);
+
+      // Scale rows along K are ceil(ld / 32) bytes apart, rows across K ld bytes
+      pitch_a = job.cmd.fmt.trans_a ? job.cmd.lda : WORD_W'((33'(job.cmd.lda) + 33'd31) >> 5);
+      pitch_b = job.cmd.fmt.trans_b ? WORD_W'((33'(job.cmd.ldb) + 33'd31) >> 5) : job.cmd.ldb;
       qid_r <= job.qid;
       fmt_r <= job.cmd.fmt.in_fmt;
       trans_a_r <= job.cmd.fmt.trans_a;
@@ -448,22 +451,22 @@ module abx_seq_load
       mx_r <= FP_ENABLE && (job.cmd.fmt.in_fmt == FMT_MXFP4);
       bias_en_r <= job.cmd.fmt.bias_en;
       scale_en_r <= job.cmd.fmt.scale_en;
-      m_r <= job.cmd.m;
       n_r <= job.cmd.n;
       k_r <= job.cmd.k;
       lda_r <= lda_bytes;
       ldb_r <= ldb_bytes;
-      kb_r <= kb;
+      mx_pitch_a_r <= pitch_a;
+      mx_pitch_b_r <= pitch_b;
       bias_addr_r <= job.cmd.bias_addr;
       scale_addr_r <= job.cmd.scale_addr;
       step_r[GEN_A] <= job.cmd.fmt.trans_a ? STEP_W'(lda_bytes) << K_STEP_SHIFT :
           STEP_W'(lda_bytes) << SUPER_M_SHIFT;
       step_r[GEN_B] <= job.cmd.fmt.trans_b ? STEP_W'(ldb_bytes) << SUPER_N_SHIFT :
           STEP_W'(ldb_bytes) << K_STEP_SHIFT;
-      step_r[GEN_MX_A] <= job.cmd.fmt.trans_a ? STEP_W'(job.cmd.m) << BLOCKS_SHIFT :
-          STEP_W'(kb) << SUPER_M_SHIFT;
-      step_r[GEN_MX_B] <= job.cmd.fmt.trans_b ? STEP_W'(kb) << SUPER_N_SHIFT :
-          STEP_W'(job.cmd.n) << BLOCKS_SHIFT;
+      step_r[GEN_MX_A] <= job.cmd.fmt.trans_a ? STEP_W'(pitch_a) << BLOCKS_SHIFT :
+          STEP_W'(pitch_a) << SUPER_M_SHIFT;
+      step_r[GEN_MX_B] <= job.cmd.fmt.trans_b ? STEP_W'(pitch_b) << SUPER_N_SHIFT :
+          STEP_W'(pitch_b) << BLOCKS_SHIFT;
       mul_rows_r[0] <= job.cmd.fmt.trans_a ? job.cmd.k : job.cmd.m;
       mul_rows_r[1] <= job.cmd.fmt.trans_b ? job.cmd.n : job.cmd.k;
       mul_ld_r[0] <= STEP_W'(lda_bytes);

@@ -15,6 +15,7 @@ package abx_seq_pkg;
   localparam int unsigned PANEL_KINDS = 4;
   localparam int unsigned VEC_KINDS = 2;
   localparam int unsigned KIND_W = $bits(ld_kind_e);
+  localparam int unsigned BAND_W = 2;
 
   // One K step of one super-tile, held with its panel half
   typedef struct packed {

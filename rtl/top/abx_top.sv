@@ -201,6 +201,8 @@ module abx_top
   rb_t                              rb;
   logic                             slot_free_valid;
   logic                             slot_free;
+  logic                             vec_release_valid;
+  logic                             vec_release_half;
   logic                             stored_valid;
   ctx_t                             stored_ctx;
 
@@ -431,6 +433,8 @@ module abx_top
     .i_pass_done_bad    (pass_done_bad),
     .i_stored_valid     (stored_valid),
     .i_stored_ctx       (stored_ctx),
+    .i_vec_release_valid(vec_release_valid),
+    .i_vec_release_half (vec_release_half),
     .i_ctx_abort        (ctx_abort),
     .o_ctx_idle         (seq_ctx_idle),
     .o_ctx_run          (ctx_run),
@@ -636,6 +640,8 @@ module abx_top
     .o_rb               (rb),
     .i_slot_free_valid  (slot_free_valid),
     .i_slot_free        (slot_free),
+    .o_vec_release_valid(vec_release_valid),
+    .o_vec_release_half (vec_release_half),
     .i_ctx_abort        (ctx_abort),
     .o_ctx_idle         (post_ctx_idle),
     .o_err_valid        (post_err_valid),

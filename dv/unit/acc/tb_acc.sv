@@ -514,7 +514,9 @@ module tb_acc;
         p.accepted = 1'b1;
         p.slot = int'(u_dut.next_r);
         schedule(p);
-        if (p.pass.last_k && !p.expect_bad && p.fault != FAULT_POISON && !p.aborted) begin
+        // A bad first pass of the last K step sends one empty beat that opens its row block
+        if (p.pass.last_k && (!p.expect_bad || !p.pass.retry) && p.fault != FAULT_POISON &&
+            !p.aborted) begin
           stream_q.push_back(p);
         end
         i_pass_valid <= 1'b0;
@@ -651,8 +653,15 @@ module tb_acc;
     want.vec_half = p.pass.vec_half;
     want.row_last = first + count >= cols;
     last = want.row_last && row == int'(p.pass.rows) - 1;
-    want.rb_last = last && p.pass.rb_last;
+    want.tile_last = last;
     want.job_last = last && p.pass.job_last;
+    if (p.expect_bad) begin
+      want.count = '0;
+      want.row_last = 1'b0;
+      want.tile_last = 1'b0;
+      want.job_last = 1'b0;
+      return want;
+    end
     for (int v = 0; v < count; v++) begin
       want.data[v] = p.new_sum[row][first+v];
     end
@@ -690,7 +699,7 @@ module tb_acc;
             $display(
                 "ERROR beat tile %0d row %0d beat %0d: got m %0d n0 %0d count %0d flags %b%b%b",
                 p.pass.tile, stream_row, stream_beat, o_out.m, o_out.n0, o_out.count,
-                o_out.row_last, o_out.rb_last, o_out.job_last);
+                o_out.row_last, o_out.tile_last, o_out.job_last);
             for (int v = 0; v < int'(want.count); v++) begin
               if (o_out.data[v] !== want.data[v]) begin
                 $display("ERROR   lane %0d: got %08h want %08h", v, o_out.data[v], want.data[v]);
@@ -698,13 +707,17 @@ module tb_acc;
             end
           end
         end
-        if (want.row_last) begin
+        if (p.expect_bad) begin
+          void'(stream_q.pop_front());
+          stream_row  = 0;
+          stream_beat = 0;
+        end else if (want.row_last) begin
           stream_beat = 0;
           stream_row++;
         end else begin
           stream_beat++;
         end
-        if (want.row_last && stream_row == int'(p.pass.rows)) begin
+        if (!p.expect_bad && want.row_last && stream_row == int'(p.pass.rows)) begin
           void'(stream_q.pop_front());
           stream_row  = 0;
           stream_beat = 0;

@@ -112,15 +112,27 @@ task automatic run_tests();
   run_format("int8 several K steps", FMT_INT8, 10, 3, 1'b0);
   run_format("int8 short K steps", FMT_INT8, 10, 3, 1'b1);
   run_format("int4 several K steps", FMT_INT4, 6, 3, 1'b0);
-  // FP blocks drain without gaps, so a late preload leaves a backlog in every lane until the
-  // pass ends. The stash holds ARRAY_COLS values, which covers the deadline-ordered preload
-  // with the scratchpad taking at least nine requests in ten.
   sp_ready_pct = 95;
   if (FP_ENABLE) begin
     run_format("e4m3 several K steps", FMT_E4M3, 8, 3, 1'b0);
     run_format("e4m3 short K steps", FMT_E4M3, 6, 3, 1'b1);
     run_format("mxfp4 several K steps", FMT_MXFP4, 8, 3, 1'b0);
     run_format("mxfp4 short K steps", FMT_MXFP4, 6, 3, 1'b1);
+  end
+
+  // FP partial sums preloaded while the scratchpad refuses most requests: a pass waits for its
+  // preload and never goes bad
+  if (FP_ENABLE) begin
+    int bad_before;
+    bad_before   = bad_passes;
+    sp_ready_pct = 30;
+    run_format("e4m3 several K steps, 70% refused", FMT_E4M3, 6, 3, 1'b0);
+    run_format("mxfp4 several K steps, 70% refused", FMT_MXFP4, 6, 3, 1'b0);
+    sp_ready_pct = 5;
+    run_format("e4m3 several K steps, 95% refused", FMT_E4M3, 3, 3, 1'b1);
+    run_format("mxfp4 several K steps, 95% refused", FMT_MXFP4, 3, 3, 1'b0);
+    report("no FP pass goes bad under refusal", bad_passes - bad_before);
+    sp_ready_pct = 95;
   end
 
   // Mixed formats back to back under heavy backpressure
@@ -131,7 +143,7 @@ task automatic run_tests();
   for (int j = 0; j < 10; j++) begin
     fmt_in_e fmt;
     fmt = FP_ENABLE ? fmt_in_e'($urandom_range(0, 3)) : fmt_in_e'($urandom_range(0, 1));
-    random_job(fmt, (fmt == FMT_E4M3 || fmt == FMT_MXFP4) ? 1 : 3, $urandom_range(0, 1) == 1);
+    random_job(fmt, 3, $urandom_range(0, 1) == 1);
   end
   drain_passes("mixed formats under backpressure");
   report("mixed formats under backpressure", done_bad + outcome_bad + data_bad + beat_bad);

@@ -205,32 +205,36 @@ module tb_post;
   rb_t                    o_rb;
   logic                   i_slot_free_valid;
   logic                   i_slot_free;
+  logic                   o_vec_release_valid;
+  logic                   o_vec_release_half;
   logic     [NUM_CTX-1:0] i_ctx_abort;
   logic     [NUM_CTX-1:0] o_ctx_idle;
   logic                   o_err_valid;
   job_err_t               o_err;
 
   abx_post u_dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_in_valid       (i_in_valid),
-      .o_in_ready       (o_in_ready),
-      .i_in             (i_in),
-      .i_job            (i_job),
-      .o_sp_valid       (o_sp_valid),
-      .i_sp_ready       (i_sp_ready),
-      .o_sp_req         (o_sp_req),
-      .i_sp_rsp_valid   (i_sp_rsp_valid),
-      .i_sp_rsp         (i_sp_rsp),
-      .o_rb_valid       (o_rb_valid),
-      .i_rb_ready       (i_rb_ready),
-      .o_rb             (o_rb),
-      .i_slot_free_valid(i_slot_free_valid),
-      .i_slot_free      (i_slot_free),
-      .i_ctx_abort      (i_ctx_abort),
-      .o_ctx_idle       (o_ctx_idle),
-      .o_err_valid      (o_err_valid),
-      .o_err            (o_err)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_in_valid         (i_in_valid),
+      .o_in_ready         (o_in_ready),
+      .i_in               (i_in),
+      .i_job              (i_job),
+      .o_sp_valid         (o_sp_valid),
+      .i_sp_ready         (i_sp_ready),
+      .o_sp_req           (o_sp_req),
+      .i_sp_rsp_valid     (i_sp_rsp_valid),
+      .i_sp_rsp           (i_sp_rsp),
+      .o_rb_valid         (o_rb_valid),
+      .i_rb_ready         (i_rb_ready),
+      .o_rb               (o_rb),
+      .i_slot_free_valid  (i_slot_free_valid),
+      .i_slot_free        (i_slot_free),
+      .o_vec_release_valid(o_vec_release_valid),
+      .o_vec_release_half (o_vec_release_half),
+      .i_ctx_abort        (i_ctx_abort),
+      .o_ctx_idle         (o_ctx_idle),
+      .o_err_valid        (o_err_valid),
+      .o_err              (o_err)
   );
 
   // Scratchpad: fixed read latency, random acceptance, poison on marked lines
@@ -311,6 +315,7 @@ module tb_post;
     fmt_out_e    out_fmt;
     bit          job_last;
     bit          check_data;
+    bit          release_vec;
     logic [31:0] value[][];
   } block_t;
 
@@ -421,16 +426,45 @@ module tb_post;
     );
   endfunction
 
-  // Build one row block: its beats in tile order and the expected outputs
+  // Beats of one row block, grouped by tile
+  typedef acc_out_t tile_beats_t[$];
+  tile_beats_t block_tiles[];
+
+  // Build one row block: its beats in tile order and the expected outputs. The row block is
+  // the last of its super-tile, so post releases its vector half.
   task automatic make_block(int ctx, bit is_fp, int half, bit job_last, bit check_data, int rows,
                             int cols);
+    int m0;
+    int n0;
+    m0 = $urandom_range(0, 200) * ARRAY_ROWS;
+    n0 = $urandom_range(0, 200) * SUPER_N;
+    i_job[ctx].cmd.m = 16'(m0 + rows);
+    i_job[ctx].cmd.n = 16'(n0 + cols);
+    build_block(ctx, is_fp, half, job_last, check_data, m0, rows, n0, cols, 1'b1);
+    foreach (block_tiles[t]) begin
+      foreach (block_tiles[t][b]) begin
+        beat_q.push_back(block_tiles[t][b]);
+        beat_block_q.push_back(blocks_sent - 1);
+      end
+    end
+  endtask
+
+  // Build the beats and expected outputs of one row block into block_tiles
+  task automatic build_block(int ctx, bit is_fp, int half, bit job_last, bit check_data, int m0,
+                             int rows, int n0, int cols, bit fill_vec);
     block_t blk;
     int tiles;
+    int m_left;
+    fmt_word_t fmt;
+    fmt = i_job[ctx].cmd.fmt;
+    m_left = int'(i_job[ctx].cmd.m) - m0;
     blk.ctx = ctx;
-    blk.m0 = $urandom_range(0, 200) * ARRAY_ROWS;
+    blk.m0 = m0;
     blk.rows = rows;
-    blk.n0 = $urandom_range(0, 200) * SUPER_N;
+    blk.n0 = n0;
     blk.cols = cols;
+    blk.release_vec = (fmt.bias_en || fmt.scale_en) &&
+        (m_left <= ARRAY_ROWS || (m0 + ARRAY_ROWS) % SUPER_M == 0);
     blk.half = half;
     blk.out_fmt = i_job[ctx].cmd.fmt.out_fmt;
     blk.oe = int'(out_bytes(blk.out_fmt));
@@ -442,15 +476,18 @@ module tb_post;
     end
 
     // Fill the vector half with fresh values
-    for (int l = 0; l < 2 * VEC_LINES; l++) begin
-      line_t line;
-      for (int v = 0; v < LINE_VALS; v++) begin
-        line[32*v+:32] = fp_operand();
+    if (fill_vec) begin
+      for (int l = 0; l < 2 * VEC_LINES; l++) begin
+        line_t line;
+        for (int v = 0; v < LINE_VALS; v++) begin
+          line[32*v+:32] = fp_operand();
+        end
+        mem[VEC_BASE+half*2*VEC_LINES+l] = line;
       end
-      mem[VEC_BASE+half*2*VEC_LINES+l] = line;
     end
 
     tiles = (cols + ARRAY_COLS - 1) / ARRAY_COLS;
+    block_tiles = new[tiles];
     for (int t = 0; t < tiles; t++) begin
       int tile_cols;
       tile_cols = (cols - t * ARRAY_COLS < ARRAY_COLS) ? cols - t * ARRAY_COLS : ARRAY_COLS;
@@ -469,22 +506,33 @@ module tb_post;
           beat.count = (POST_W + 1)'(count);
           beat.vec_half = half[0];
           beat.row_last = (b + 1) * POST_LANES >= tile_cols;
-          beat.rb_last = beat.row_last && r == rows - 1 && t == tiles - 1;
-          beat.job_last = beat.rb_last && job_last;
+          beat.tile_last = beat.row_last && r == rows - 1;
+          beat.job_last = beat.tile_last && t == tiles - 1 && job_last;
           for (int v = 0; v < POST_LANES; v++) begin
             beat.data[v] = (v < count) ? acc_value(is_fp) : $urandom;
           end
           for (int v = 0; v < count; v++) begin
             blk.value[r][first+v] = expect_value(ctx, beat.data[v], is_fp, first + v, half);
           end
-          beat_q.push_back(beat);
-          beat_block_q.push_back(blocks_sent);
+          block_tiles[t].push_back(beat);
         end
       end
     end
     expect_q.push_back(blk);
     blocks_sent++;
   endtask
+
+  // The empty beat that the accumulator sends for a bad pass of the last K step
+  function automatic acc_out_t open_beat(acc_out_t first);
+    acc_out_t beat;
+    beat = first;
+    beat.count = '0;
+    beat.row_last = 1'b0;
+    beat.tile_last = 1'b0;
+    beat.job_last = 1'b0;
+    beat.data = {POST_LANES{32'($urandom)}};
+    return beat;
+  endfunction
 
   // Drive beats with random gaps; drop a context's beats while it is aborted
   initial begin
@@ -545,6 +593,9 @@ module tb_post;
             $display("ERROR expected: ctx %0d m0 %0d rows %0d n0 %0d cols %0d last %0b", blk.ctx,
                      blk.m0, blk.rows, blk.n0, blk.cols, blk.job_last);
           end
+          if (blk.release_vec) begin
+            release_q.push_back(blk.half);
+          end
           if (blk.check_data) begin
             for (int r = 0; r < blk.rows; r++) begin
               for (int c = 0; c < blk.cols; c++) begin
@@ -573,6 +624,28 @@ module tb_post;
         slot_guard[rb.slot] = 1;
         free_slot_q.push_back(rb.slot);
         free_due_q.push_back(cycle + $urandom_range(1, 40));
+      end
+    end
+  end
+
+  // Vector halves are released once each, after the last row block of their super-tile
+  int release_q[$];
+  int release_bad = 0;
+  int releases = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && o_vec_release_valid) begin
+      releases++;
+      if (release_q.size() == 0) begin
+        release_bad++;
+        $display("ERROR vector half %0d released with no row block handed", o_vec_release_half);
+      end else begin
+        int half;
+        half = release_q.pop_front();
+        if (int'(o_vec_release_half) != half) begin
+          release_bad++;
+          $display("ERROR vector half %0d released, expected %0d", o_vec_release_half, half);
+        end
       end
     end
   end
@@ -614,10 +687,9 @@ module tb_post;
     if (blocks_checked < count) begin
       $display("ERROR %s: only %0d of %0d row blocks arrived", name, blocks_checked, count);
       $display(
-          "ERROR state: beats %0d head %b need %b hit %b fill %b credit %0d out %b slots %p rb %b acc %b wq %0d cur %b",
-          beat_q.size(), u_dut.head_valid, u_dut.need, u_dut.hit, u_dut.fill_busy_r,
-          u_dut.credit_r, u_dut.out_valid, u_dut.slot_state_r, u_dut.rb_pend_r, u_dut.acc_valid_r,
-          u_dut.wq_count, u_dut.cur_slot_r);
+          "ERROR state: beats %0d head %b need %b hit %b fill %b credit %0d out %b slots %p done %b acc %b wq %0d",
+          beat_q.size(), u_dut.head_valid, u_dut.need, u_dut.hit, u_dut.fill_busy_r, u_dut.credit_r,
+          u_dut.out_valid, u_dut.slot_state_r, u_dut.slot_done, u_dut.acc_valid_r, u_dut.wq_count);
       $display(
           "ERROR fill: req %b presented %b was_fill %b valid %b kind %b tag %h vtag %p vvalid %b",
           u_dut.fill_req_r, u_dut.sp_presented_r, u_dut.sp_was_fill_r, o_sp_valid,
@@ -656,6 +728,105 @@ module tb_post;
     end
     wait_blocks(blocks_sent, name);
     report(name, data_bad - bad_before + field_bad - fields_before);
+  endtask
+
+  // A tile that is not the last of its row block comes back late, after the rest of the band
+  // and after the first tiles of the next row block, as a retried pass would. Its bad first
+  // pass left an empty beat in its place. The next row block belongs to the same job or to
+  // another context.
+  task automatic run_retry(int count);
+    int bad_before;
+    bad_before = data_bad + field_bad;
+    for (int i = 0; i < count; i++) begin
+      int ctx_a;
+      int ctx_b;
+      bit same;
+      int m0;
+      int n0;
+      int rows_b;
+      int cols;
+      int late;
+      int early;
+      int half_a;
+      int half_b;
+      acc_out_t first_q[$];
+      acc_out_t late_q[$];
+      acc_out_t second_q[$];
+
+      wait_blocks(blocks_sent, "retried tiles");
+      same  = $urandom_range(0, 1) == 1;
+      ctx_a = $urandom_range(0, NUM_CTX - 1);
+      ctx_b = same ? ctx_a : (ctx_a + 1 + $urandom_range(0, NUM_CTX - 2)) % NUM_CTX;
+      config_job(ctx_a, FP_ENABLE && ($urandom_range(0, 1) == 1));
+      if (!same) begin
+        config_job(ctx_b, 1'b0);
+      end
+
+      // Row block A is not the last of its super-tile when B follows it in the same one
+      m0 = $urandom_range(0, 100) * SUPER_M +
+          $urandom_range(0, SUPER_M / ARRAY_ROWS - 2) * ARRAY_ROWS;
+      n0 = $urandom_range(0, 100) * SUPER_N;
+      rows_b = $urandom_range(1, ARRAY_ROWS);
+      cols = (i % 4 == 0) ? $urandom_range(1, ARRAY_COLS) : $urandom_range(1, SUPER_N);
+      // Another job's B follows a row block A that ends its super-tile, since the vector
+      // half of a super-tile is reused only after its last row block
+      i_job[ctx_a].cmd.m = 16'(m0 + ARRAY_ROWS + (same ? rows_b : 0));
+      i_job[ctx_a].cmd.n = 16'(n0 + cols);
+      half_a = blocks_sent % 2;
+      build_block(ctx_a, i_job[ctx_a].cmd.fmt.in_fmt == FMT_E4M3, half_a, 1'b0, 1'b1, m0,
+                  ARRAY_ROWS, n0, cols, 1'b1);
+      late = (block_tiles.size() > 1) ? $urandom_range(0, block_tiles.size() - 2) : 0;
+      foreach (block_tiles[t]) begin
+        if (t == late) begin
+          first_q.push_back(open_beat(block_tiles[t][0]));
+          late_q = block_tiles[t];
+        end else begin
+          foreach (block_tiles[t][b]) first_q.push_back(block_tiles[t][b]);
+        end
+      end
+
+      // Row block B: the next of the same job on the same vector half, or another job
+      if (same) begin
+        half_b = half_a;
+        build_block(ctx_b, i_job[ctx_b].cmd.fmt.in_fmt == FMT_E4M3, half_b, 1'b1, 1'b1,
+                    m0 + ARRAY_ROWS, rows_b, n0, cols, 1'b0);
+      end else begin
+        int m0_b;
+        int n0_b;
+        half_b = 1 - half_a;
+        m0_b = $urandom_range(0, 200) * ARRAY_ROWS;
+        n0_b = $urandom_range(0, 200) * SUPER_N;
+        i_job[ctx_b].cmd.m = 16'(m0_b + rows_b);
+        i_job[ctx_b].cmd.n = 16'(n0_b + cols);
+        build_block(ctx_b, 1'b0, half_b, 1'b1, 1'b1, m0_b, rows_b, n0_b, cols, 1'b1);
+      end
+      // The accumulator streams whole tiles, so the late tile arrives between two of B's
+      early = 0;
+      foreach (block_tiles[t]) begin
+        foreach (block_tiles[t][b]) second_q.push_back(block_tiles[t][b]);
+        if (t < $urandom_range(0, block_tiles.size())) early = second_q.size();
+      end
+
+      // A's band, then B's first tiles, then A's late tile, then the rest of B
+      foreach (first_q[j]) begin
+        beat_q.push_back(first_q[j]);
+        beat_block_q.push_back(blocks_sent - 2);
+      end
+      for (int j = 0; j < early; j++) begin
+        beat_q.push_back(second_q[j]);
+        beat_block_q.push_back(blocks_sent - 1);
+      end
+      foreach (late_q[j]) begin
+        beat_q.push_back(late_q[j]);
+        beat_block_q.push_back(blocks_sent - 2);
+      end
+      for (int j = early; j < second_q.size(); j++) begin
+        beat_q.push_back(second_q[j]);
+        beat_block_q.push_back(blocks_sent - 1);
+      end
+    end
+    wait_blocks(blocks_sent, "retried tiles");
+    report("retried tile completes its row block in order", data_bad + field_bad - bad_before);
   endtask
 
   // Values on the rounding ties and saturation points, every output format
@@ -759,9 +930,17 @@ module tb_post;
     sp_ready_pct = 80;
     rb_ready_pct = 70;
     run_boundary();
+    run_retry(40);
+    sp_ready_pct = 30;
+    rb_ready_pct = 20;
+    run_retry(20);
+    sp_ready_pct = 80;
+    rb_ready_pct = 70;
     run_poison();
     run_abort();
     report("no write outside an owned slot", stray_writes);
+    report("vector halves released after their last row block",
+           release_bad + release_q.size() + ((releases > 0) ? 0 : 1));
     report("all contexts idle at the end", (o_ctx_idle == '1) ? 0 : 1);
     $display("DONE tb_post");
     $finish;

@@ -19,7 +19,8 @@ sources=(
 
 tests=(
   "random 1" "random 2" "random 3" "retry 4" "abort 5" "abort 6"
-  "ordered 7" "stress 8" "vector 9" "vector 10" "perf_gemm 1" "perf_queue 1"
+  "ordered 7" "stress 8" "vector 9" "vector 10" "retry 11" "mx_full 12" "perf_gemm 1"
+  "perf_queue 1"
 )
 
 passed=0
@@ -42,7 +43,7 @@ for build in small server; do
     timeout 1200 "$dir/tb_seq" +test="$1" +seed="$2" > "$log" 2>&1
     if grep -q "^PASS tb_seq" "$log"; then
       passed=$((passed + 1))
-      grep "^tb_seq: array\|^tb_seq: feeder\|^PASS" "$log"
+      grep "^tb_seq: array\|^tb_seq: feeder\|inside its band\|^PASS" "$log"
     else
       failed=$((failed + 1))
       echo "FAIL $build $1 seed $2 (see $log)"

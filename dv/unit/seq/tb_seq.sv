@@ -44,6 +44,8 @@ module tb_seq;
   logic                      pass_done_bad;
   logic                      stored_valid;
   ctx_t                      stored_ctx;
+  logic                      vec_release_valid;
+  logic                      vec_release_half;
   logic     [   NUM_CTX-1:0] ctx_abort;
   logic     [   NUM_CTX-1:0] ctx_idle;
   logic     [   NUM_CTX-1:0] ctx_run;
@@ -52,32 +54,34 @@ module tb_seq;
   job_err_t                  err;
 
   abx_seq u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_disp_valid     (disp_valid),
-      .i_disp_ctx       (disp_ctx),
-      .o_disp_take      (disp_take),
-      .i_job            (job_table),
-      .o_ld_valid       (ld_valid),
-      .i_ld_ready       (ld_ready),
-      .o_ld             (ld),
-      .i_ld_done_valid  (ld_done_valid),
-      .i_ld_done_tag    (ld_done_tag),
-      .o_pass_valid     (pass_valid),
-      .i_feed_ready     (feed_ready),
-      .i_acc_ready      (acc_ready),
-      .o_pass           (pass),
-      .i_pass_done_valid(pass_done_valid),
-      .i_pass_done_id   (pass_done_id),
-      .i_pass_done_bad  (pass_done_bad),
-      .i_stored_valid   (stored_valid),
-      .i_stored_ctx     (stored_ctx),
-      .i_ctx_abort      (ctx_abort),
-      .o_ctx_idle       (ctx_idle),
-      .o_ctx_run        (ctx_run),
-      .o_ctx_retry      (ctx_retry),
-      .o_err_valid      (err_valid),
-      .o_err            (err)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_disp_valid       (disp_valid),
+      .i_disp_ctx         (disp_ctx),
+      .o_disp_take        (disp_take),
+      .i_job              (job_table),
+      .o_ld_valid         (ld_valid),
+      .i_ld_ready         (ld_ready),
+      .o_ld               (ld),
+      .i_ld_done_valid    (ld_done_valid),
+      .i_ld_done_tag      (ld_done_tag),
+      .o_pass_valid       (pass_valid),
+      .i_feed_ready       (feed_ready),
+      .i_acc_ready        (acc_ready),
+      .o_pass             (pass),
+      .i_pass_done_valid  (pass_done_valid),
+      .i_pass_done_id     (pass_done_id),
+      .i_pass_done_bad    (pass_done_bad),
+      .i_stored_valid     (stored_valid),
+      .i_stored_ctx       (stored_ctx),
+      .i_vec_release_valid(vec_release_valid),
+      .i_vec_release_half (vec_release_half),
+      .i_ctx_abort        (ctx_abort),
+      .o_ctx_idle         (ctx_idle),
+      .o_ctx_run          (ctx_run),
+      .o_ctx_retry        (ctx_retry),
+      .o_err_valid        (err_valid),
+      .o_err              (err)
   );
 
   // One job as the driver posts it, with what the checkers learn about it
@@ -149,6 +153,7 @@ module tb_seq;
     pass_t pass;
     int half;
     int group_ks;
+    int band;
     bit bad;
     bit accepted;
   endclass
@@ -229,6 +234,14 @@ module tb_seq;
   int jobs_finished;
   int pauses_seen;
   int retries_total;
+  int mid_band_retries;
+  int band_count;
+  int band_of[string];
+  int band_hold_cycles;
+  int st_good[string];
+  int vec_release_due[2];
+  Job vec_release_job[2];
+  int releases_total;
   int errs_total;
   int aborts_total;
 
@@ -275,12 +288,10 @@ module tb_seq;
     longint unsigned ldb_bytes;
     longint unsigned scale_a;
     longint unsigned scale_b;
-    int blocks;
     bit four;
     four = job.four();
     lda_bytes = four ? job.lda / 2 : job.lda;
     ldb_bytes = four ? job.ldb / 2 : job.ldb;
-    blocks = ceil_div(job.k, 32);
     scale_a = job.a_addr + longint'(job.trans_a ? job.k : job.m) * lda_bytes;
     scale_b = job.b_addr + longint'(job.trans_b ? job.n : job.k) * ldb_bytes;
     job.loads_total = 0;
@@ -321,18 +332,19 @@ module tb_seq;
                      ldb_bytes, four ? (cols + 1) / 2 : cols, k_len, B_PITCH_NT, n0, k0, 0);
           end
           if (job.fmt == FMT_MXFP4) begin
+            // Scale rows along K are ceil(ld / 32) apart, rows across K ld apart
             if (!job.trans_a) begin
-              add_load(job, K_MX_A, scale_a + longint'(m0) * blocks + kb0, blocks, kb_len, rows,
-                       MX_PITCH_NT, m0, k0, 0);
+              add_load(job, K_MX_A, scale_a + longint'(m0) * ceil_div(job.lda, 32) + kb0, ceil_div(
+                       job.lda, 32), kb_len, rows, MX_PITCH_NT, m0, k0, 0);
             end else begin
-              add_load(job, K_MX_A, scale_a + longint'(kb0) * job.m + m0, job.m, rows, kb_len,
+              add_load(job, K_MX_A, scale_a + longint'(kb0) * job.lda + m0, job.lda, rows, kb_len,
                        MX_PITCH_A_T, m0, k0, 0);
             end
             if (job.trans_b) begin
-              add_load(job, K_MX_B, scale_b + longint'(n0) * blocks + kb0, blocks, kb_len, cols,
-                       MX_PITCH_NT, n0, k0, 0);
+              add_load(job, K_MX_B, scale_b + longint'(n0) * ceil_div(job.ldb, 32) + kb0, ceil_div(
+                       job.ldb, 32), kb_len, cols, MX_PITCH_NT, n0, k0, 0);
             end else begin
-              add_load(job, K_MX_B, scale_b + longint'(kb0) * job.n + n0, job.n, cols, kb_len,
+              add_load(job, K_MX_B, scale_b + longint'(kb0) * job.ldb + n0, job.ldb, cols, kb_len,
                        MX_PITCH_B_T, n0, k0, 0);
             end
           end
@@ -472,6 +484,7 @@ module tb_seq;
 
   // A pass in flight reads the panel half or vector half
   function automatic bit region_in_use(int kind, int half);
+    if ((kind == K_BIAS || kind == K_SCALE) && vec_release_job[half] != null) return 1'b1;
     foreach (pass_by_id[id]) begin
       if (pass_uses(pass_by_id[id], kind, half)) return 1'b1;
     end
@@ -596,6 +609,7 @@ module tb_seq;
     int cols;
     int st_rows;
     int st_cols;
+    int band;
     string key;
     string group;
     job = ctx_job[p.ctx];
@@ -742,12 +756,53 @@ module tb_seq;
     if (p != expect_pass) begin
       fail($sformatf("job %0d pass %s fields\n  got  %p\n  want %p", job.idx, key, p, expect_pass));
     end
+
+    // Row bands of the last K step in issue order; a band starts only when no pass two bands
+    // back is out, so post-processing meets a retried tile with at most one later band
+    band = 0;
+    if (p.last_k) begin
+      string band_key;
+      band_key = $sformatf("%0d:%0d,%0d:%0d", job.idx, p.m0, p.n0, p.tile_m);
+      if (!band_of.exists(band_key)) begin
+        if (p.retry) fail($sformatf("job %0d retry %s opens a band", job.idx, key));
+        band_count++;
+        band_of[band_key] = band_count;
+      end
+      band = band_of[band_key];
+      if (!p.retry) begin
+        foreach (pass_by_id[id]) begin
+          if (pass_by_id[id].pass.last_k && pass_by_id[id].band <= band - 2) begin
+            fail($sformatf(
+                 "job %0d pass %s of band %0d while band %0d has a pass out",
+                 job.idx,
+                 key,
+                 band,
+                 pass_by_id[id].band
+                 ));
+          end
+        end
+        foreach (waiting[w]) begin
+          if (waiting[w].pass.last_k && waiting[w].band <= band - 2) begin
+            fail($sformatf(
+                 "job %0d pass %s of band %0d while band %0d waits for a retry",
+                 job.idx,
+                 key,
+                 band,
+                 waiting[w].band
+                 ));
+          end
+        end
+      end else if (int'(p.tile_n) + ARRAY_COLS < st_cols) begin
+        mid_band_retries++;
+      end
+    end
     rec = new();
     rec.job = job;
     rec.key = key;
     rec.pass = p;
     rec.half = half;
     rec.group_ks = ks;
+    rec.band = band;
     pass_by_id[int'(p.id)] = rec;
   endfunction
 
@@ -758,6 +813,9 @@ module tb_seq;
 
   // Drop a job's retries once it is aborted, the sequencer will not issue them
   function automatic void abort_job(Job job);
+    for (int half = 0; half < 2; half++) begin
+      if (vec_release_job[half] == job) vec_release_job[half] = null;
+    end
     if (job.abort_s >= 0) return;
     job.abort_s = sample;
     job.aborted = 1'b1;
@@ -868,12 +926,33 @@ module tb_seq;
     foreach (jobs[i]) begin
       Job job;
       job = jobs[i];
+      // The store ends after post-processing has released the job's vector halves
       if (job.taken && !job.aborted && job.stored_s < 0 && job.stored_due >= 0 &&
-          job.stored_due <= sample && !stored_valid) begin
+          job.stored_due <= sample && !stored_valid && vec_release_job[0] != job &&
+          vec_release_job[1] != job) begin
         stored_valid = 1'b1;
         stored_ctx = ctx_t'(job.ctx);
         job.stored_s = sample;
         release_due[job.ctx] = sample + rand_range(2, 6);
+      end
+    end
+
+    // Post-processing: release vector halves when due
+    vec_release_valid = 1'b0;
+    vec_release_half  = 1'b0;
+    for (int half = 0; half < 2; half++) begin
+      Job job;
+      job = vec_release_job[half];
+      if (job != null && job.halt_s >= 0 && job.halt_s < sample) begin
+        vec_release_job[half] = null;
+        job = null;
+      end
+      if (job != null && vec_release_due[half] <= sample && !vec_release_valid &&
+          !ctx_abort[job.ctx] && !(job.halt_s >= 0 && job.halt_s < sample)) begin
+        vec_release_valid = 1'b1;
+        vec_release_half = half[0];
+        vec_release_job[half] = null;
+        releases_total++;
       end
     end
 
@@ -933,6 +1012,23 @@ module tb_seq;
     end
     job.steps[rec.key] = P_GOOD;
     job.steps_good++;
+
+    // Post-processing releases the vector half some time after the super-tile's last tile
+    if (rec.pass.last_k && (job.bias_en || job.scale_en)) begin
+      string st_key;
+      int tiles;
+      st_key = $sformatf("%0d:%0d,%0d", job.idx, rec.pass.m0, rec.pass.n0);
+      tiles = ceil_div(min_int(SUPER_M, job.m - int'(rec.pass.m0)), ARRAY_ROWS) *
+          ceil_div(min_int(SUPER_N, job.n - int'(rec.pass.n0)), ARRAY_COLS);
+      st_good[st_key] = st_good.exists(st_key) ? st_good[st_key] + 1 : 1;
+      if (st_good[st_key] == tiles) begin
+        int half;
+        half = int'(rec.pass.vec_half);
+        if (vec_release_job[half] != null) fail($sformatf("vector half %0d given twice", half));
+        vec_release_job[half] = job;
+        vec_release_due[half] = sample + rand_range(1, perf_mode ? 20 : 120);
+      end
+    end
     if (job.steps_good == job.steps_total && !job.aborted) begin
       job.stored_due = sample + rand_range(1, perf_mode ? 2 : 60);
     end
@@ -1294,6 +1390,10 @@ module tb_seq;
         p_abort = 10;
         num_jobs = 10;
       end
+      "mx_full": begin
+        p_bad = 5;
+        p_ordered = 0;
+      end
       "perf_gemm", "perf_queue": begin
         perf_mode = 1'b1;
         p_bad = 0;
@@ -1326,6 +1426,34 @@ module tb_seq;
       plan_job(job);
       jobs.push_back(job);
       queue_jobs[0].push_back(job);
+      return;
+    end
+    if (test_name == "mx_full") begin
+      // Full super-tile MXFP4 jobs with two K steps in every orientation, padded leading
+      // dimensions, so every scale row lands in the scale region at its full size
+      for (int i = 0; i < 4; i++) begin
+        Job job;
+        job = new();
+        job.idx = i;
+        job.queue = i % NUM_QUEUES;
+        job.fmt = FP_ENABLE ? FMT_MXFP4 : FMT_INT4;
+        job.m = SUPER_M;
+        job.n = SUPER_N;
+        job.k = 2 * K_STEP;
+        job.trans_a = i[0];
+        job.trans_b = i[1];
+        job.lda = (job.trans_a ? job.m : job.k) + 2 * (i + 17);
+        job.ldb = (job.trans_b ? job.k : job.n) + 2 * (i + 33);
+        job.bias_en = i[0];
+        job.scale_en = i[1];
+        job.a_addr = 64'h1000_0000 + i * 64'h10_0000 + 64'(3 * i);
+        job.b_addr = 64'h2000_0000 + i * 64'h10_0000 + 64'(5 * i);
+        job.bias_addr = 64'h3000_0000 + i * 64'h1000;
+        job.scale_addr = 64'h3100_0000 + i * 64'h1000;
+        plan_job(job);
+        jobs.push_back(job);
+        queue_jobs[job.queue].push_back(job);
+      end
       return;
     end
     if (test_name == "perf_queue") begin
@@ -1397,6 +1525,10 @@ module tb_seq;
       end
     end
     cur_group = "";
+    vec_release_job[0] = null;
+    vec_release_job[1] = null;
+    vec_release_valid = 1'b0;
+    vec_release_half = 1'b0;
     last_take_queue = NUM_QUEUES - 1;
     job_table = '0;
     disp_valid = '0;
@@ -1448,6 +1580,10 @@ module tb_seq;
     $display(
         "tb_seq: %0d cycles, %0d passes retried, %0d checksum errors, %0d aborts, %0d paused cycles",
         sample, retries_total, errs_total, aborts_total, pauses_seen);
+    $display("tb_seq: %0d retries of a tile inside its band, %0d vector halves released",
+             mid_band_retries, releases_total);
+    if (test_name == "retry" && mid_band_retries == 0) fail("no retry of a tile inside its band");
+    if (test_name == "vector" && releases_total == 0) fail("no vector half released");
     if (test_name == "perf_gemm") begin
       Job  job;
       int  busy;
