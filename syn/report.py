@@ -20,6 +20,7 @@ def main():
             return totals[name]
         stat = modules[name]
         cells = flops = macros = 0
+        # Yosys gives area with the submodules included, cell counts without
         area = float(stat.get("area", 0.0))
         for cell_type, count in stat["num_cells_by_type"].items():
             sub = cell_type if cell_type in modules else "\\" + cell_type
@@ -28,7 +29,6 @@ def main():
                 cells += count * sub_cells
                 flops += count * sub_flops
                 macros += count * sub_macros
-                area += count * sub_area
             else:
                 cells += count
                 if cell_type.lstrip("\\").startswith(("DFF", "ASYNC_DFF")):
