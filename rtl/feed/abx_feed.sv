@@ -198,13 +198,14 @@ module abx_feed
       gen_view_b[i].base = table_fixed[i].b_base;
       gen_view_b[i].mx_base = table_fixed[i].mx_b_base;
 
-      // Byte offset of the tile in a direct line; four-bit lanes pack two a byte
+      // Byte offset of the tile in a direct line, or in each half of a
+      // four-bit pair line
       fill_view_a[i].kill = ptr.kill[i];
       fill_view_a[i].fmt = table_fixed[i].fmt;
       fill_view_a[i].buffered = !table_fixed[i].trans_a;
       fill_view_a[i].k_len = table_fixed[i].k_len;
       fill_view_a[i].count = LANE_COUNT_W'(table_fixed[i].rows);
-      fill_view_a[i].elem_offset = is_pair(table_fixed[i].fmt) ? gen_view_a[i].tile[SLOT_W:1] :
+      fill_view_a[i].elem_offset = is_pair(table_fixed[i].fmt) ? SLOT_W'(gen_view_a[i].tile[SLOT_W-1:1]) :
           gen_view_a[i].tile[SLOT_W-1:0];
       fill_view_a[i].scale_offset = gen_view_a[i].tile[SLOT_W-1:0];
 
@@ -213,7 +214,7 @@ module abx_feed
       fill_view_b[i].buffered = table_fixed[i].trans_b;
       fill_view_b[i].k_len = table_fixed[i].k_len;
       fill_view_b[i].count = LANE_COUNT_W'(table_fixed[i].cols);
-      fill_view_b[i].elem_offset = is_pair(table_fixed[i].fmt) ? gen_view_b[i].tile[SLOT_W:1] :
+      fill_view_b[i].elem_offset = is_pair(table_fixed[i].fmt) ? SLOT_W'(gen_view_b[i].tile[SLOT_W-1:1]) :
           gen_view_b[i].tile[SLOT_W-1:0];
       fill_view_b[i].scale_offset = gen_view_b[i].tile[SLOT_W-1:0];
     end
@@ -463,9 +464,7 @@ module abx_feed
       em_nxt.seq = table_fixed[emit_idx].seq;
       em_nxt.ctx = emit_ctx;
       em_nxt.pass_slots = emit_slots;
-      // A direct four-bit operand needs two lines a pair
-      em_nxt.slow = emit_mx || (emit_fmt == FMT_INT4 &&
-                                (table_fixed[emit_idx].trans_a || !table_fixed[emit_idx].trans_b));
+      em_nxt.slow = emit_mx;
     end
     if (transfer) begin
       em_nxt.drain_active = 1'b1;

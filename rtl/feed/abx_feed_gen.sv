@@ -45,6 +45,7 @@ module abx_feed_gen
   logic                   pair;
   logic                   scale_phase;
   logic [    INDEX_W-1:0] count;
+  logic [    INDEX_W-1:0] elems;
   logic [    CHUNK_W-1:0] chunk_final;
   logic [      BLOCK_W:0] blocks;
   logic                   op_last;
@@ -61,13 +62,16 @@ module abx_feed_gen
   assign tile_bytes = pair ? i_view.tile >> 1 : i_view.tile;
 
   // Lines in this step of the pass
+  assign elems = chunk_elems(i_view.fmt, i_view.k_len, walk.chunk);
+
   always_comb begin
     if (scale_phase) begin
       count = i_view.buffered ? INDEX_W'(i_view.count) : INDEX_W'(blocks);
     end else if (i_view.buffered) begin
       count = INDEX_W'(i_view.count);
     end else begin
-      count = chunk_elems(i_view.fmt, i_view.k_len, walk.chunk);
+      // A direct four-bit line holds a K pair
+      count = pair ? (elems + 1'b1) >> 1 : elems;
     end
   end
 
@@ -88,9 +92,10 @@ module abx_feed_gen
       row = ADDR_CALC_W'(i_view.tile) + ADDR_CALC_W'(walk.index);
       line = ADDR_CALC_W'(i_view.base) + row * ADDR_CALC_W'(PITCH_BUFFERED) + ADDR_CALC_W'(walk.chunk);
     end else begin
-      row = (ADDR_CALC_W'(walk.chunk) << (pair ? SLOT_W + 1 : SLOT_W)) + ADDR_CALC_W'(walk.index);
+      // Four-bit rows are stored in pairs, each half line holding one row
+      row = (ADDR_CALC_W'(walk.chunk) << SLOT_W) + ADDR_CALC_W'(walk.index);
       line = ADDR_CALC_W'(i_view.base) + row * ADDR_CALC_W'(PITCH_DIRECT) +
-          ADDR_CALC_W'(tile_bytes >> SLOT_W);
+          (pair ? ADDR_CALC_W'(tile_bytes) >> (SLOT_W - 1) : ADDR_CALC_W'(tile_bytes) >> SLOT_W);
     end
   end
 
@@ -109,12 +114,7 @@ module abx_feed_gen
       o_op.last = op_last;
     end else begin
       o_op.kind = OP_ELEM;
-      if (i_view.buffered) begin
-        o_op.dest = DEST_W'(walk.index);
-      end else begin
-        o_op.dest   = DEST_W'(pair ? walk.index >> 1 : walk.index);
-        o_op.nib_hi = pair && walk.index[0];
-      end
+      o_op.dest = DEST_W'(walk.index);
       o_op.last = op_last;
       o_op.pass_end = op_last && walk.chunk == chunk_final;
     end

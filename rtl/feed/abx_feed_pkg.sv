@@ -61,7 +61,6 @@ package abx_feed_pkg;
     logic [PASS_IDX_W-1:0] tidx;
     op_kind_e              kind;
     logic [DEST_W-1:0]     dest;
-    logic                  nib_hi;
     logic [CHUNK_W-1:0]    chunk;
     logic                  last;
     logic                  pass_end;

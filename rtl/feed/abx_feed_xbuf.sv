@@ -39,6 +39,8 @@ module abx_feed_xbuf
 
   localparam int unsigned SLOTS = LINE_BYTES;
   localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned HALF_BYTES = LINE_BYTES / 2;
+  localparam int unsigned HALF_W = LINE_W / 2;
 
   // Owner of a half, triplicated against upsets
   typedef struct packed {
@@ -70,8 +72,13 @@ module abx_feed_xbuf
   logic  [   LINE_BYTES-1:0]      shifted_parity;
   logic  [        LANES-1:0][7:0] lane_byte;
   logic  [        LANES-1:0]      lane_byte_parity;
-  logic  [        LANES-1:0][3:0] lane_nibble;
-  logic  [        LANES-1:0]      lane_nibble_parity;
+  logic  [        HALF_W-1:0]     pair_low;
+  logic  [        HALF_W-1:0]     pair_high;
+  logic  [    HALF_BYTES-1:0]     pair_low_parity;
+  logic  [    HALF_BYTES-1:0]     pair_high_parity;
+  logic                           pair_high_ok;
+  logic  [        LANES-1:0][7:0] lane_pair;
+  logic  [        LANES-1:0]      lane_pair_parity;
   logic  [        LANES-1:0]      row_we;
   logic  [        SLOTS-1:0]      slot_we;
 
@@ -117,19 +124,51 @@ module abx_feed_xbuf
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      logic [7:0] source;
       logic lane_ok;
       lane_ok = LANE_COUNT_W'(l) < i_view.count;
       lane_byte[l] = lane_ok ? shifted[8*l+:8] : 8'd0;
       lane_byte_parity[l] = lane_ok && shifted_parity[l];
-      source = shifted[8*(l/2)+:8];
+    end
+  end
+
+  // A four-bit direct line holds K pair p, row 2p in the low half and row
+  // 2p + 1 in the high half, with the tile at the same offset in each
+  assign pair_low = i_rsp.data[0+:HALF_W] >> (8 * i_view.elem_offset);
+  assign pair_high = i_rsp.data[HALF_W+:HALF_W] >> (8 * i_view.elem_offset);
+  assign pair_low_parity = i_rsp.parity[0+:HALF_BYTES] >> i_view.elem_offset;
+  assign pair_high_parity = i_rsp.parity[HALF_BYTES+:HALF_BYTES] >> i_view.elem_offset;
+  assign pair_high_ok = CHUNK_ELEMS_W'(2 * op.dest + 1) < elems;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic [7:0] low_byte;
+      logic [7:0] high_byte;
+      logic [3:0] low_nibble;
+      logic [3:0] high_nibble;
+      logic       low_parity;
+      logic       high_parity;
+      logic       lane_ok;
+      lane_ok = LANE_COUNT_W'(l) < i_view.count;
+      low_byte = pair_low[8*(l/2)+:8];
+      high_byte = pair_high[8*(l/2)+:8];
+      // Take each nibble's parity from its byte, so a parity error stays visible
       if (l % 2 == 0) begin
-        lane_nibble[l] = lane_ok ? source[3:0] : 4'd0;
-        lane_nibble_parity[l] = lane_ok && (shifted_parity[l/2] ^ ^source[7:4]);
+        low_nibble  = low_byte[3:0];
+        high_nibble = high_byte[3:0];
+        low_parity  = pair_low_parity[l/2] ^ ^low_byte[7:4];
+        high_parity = pair_high_parity[l/2] ^ ^high_byte[7:4];
       end else begin
-        lane_nibble[l] = lane_ok ? source[7:4] : 4'd0;
-        lane_nibble_parity[l] = lane_ok && (shifted_parity[l/2] ^ ^source[3:0]);
+        low_nibble  = low_byte[7:4];
+        high_nibble = high_byte[7:4];
+        low_parity  = pair_low_parity[l/2] ^ ^low_byte[3:0];
+        high_parity = pair_high_parity[l/2] ^ ^high_byte[3:0];
       end
+      if (!pair_high_ok) begin
+        high_nibble = 4'd0;
+        high_parity = 1'b0;
+      end
+      lane_pair[l] = lane_ok ? {high_nibble, low_nibble} : 8'd0;
+      lane_pair_parity[l] = lane_ok && (low_parity ^ high_parity);
     end
   end
 
@@ -167,12 +206,8 @@ module abx_feed_xbuf
           fill_r[s][l] <= {row_parity[s], row_data[s]};
         end else if (slot_we[s] && !pair) begin
           fill_r[s][l] <= {lane_byte_parity[l], lane_byte[l]};
-        end else if (slot_we[s] && !op.nib_hi) begin
-          fill_r[s][l] <= {lane_nibble_parity[l], 4'd0, lane_nibble[l]};
         end else if (slot_we[s]) begin
-          fill_r[s][l] <= {
-            fill_kept[s][l][8] ^ lane_nibble_parity[l], lane_nibble[l], fill_kept[s][l][3:0]
-          };
+          fill_r[s][l] <= {lane_pair_parity[l], lane_pair[l]};
         end else begin
           fill_r[s][l] <= fill_kept[s][l];
         end

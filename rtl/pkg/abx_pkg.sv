@@ -240,6 +240,7 @@ package abx_pkg;
     logic [15:0]         rows;
     line_addr_t          dst;
     logic [7:0]          dst_pitch;
+    logic                pair_rows;
   } ld_req_t;
 
   // Scratchpad requester ports, in priority order

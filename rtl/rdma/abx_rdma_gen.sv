@@ -28,6 +28,8 @@ module abx_rdma_gen
   logic       [      OFF_W-1:0] tail_r;
   logic       [           63:0] ahead_addr_r;
   line_addr_t                   ahead_dst_r;
+  logic                         pair_rows_r;
+  logic                         next_odd_r;
 
   // Row segment in progress
   logic                         in_row_r;
@@ -37,6 +39,7 @@ module abx_rdma_gen
   logic                         first_r;
   logic       [      OFF_W-1:0] off_r;
   logic                         extra_r;
+  logic                         odd_row_r;
 
   // Next request, held so that it starts as soon as the current one ends
   logic                         next_valid_r;
@@ -106,6 +109,8 @@ module abx_rdma_gen
       burst_nxt.off = off_r;
       burst_nxt.tail = tail_r;
       burst_nxt.line0 = line_r;
+      burst_nxt.pair_rows = pair_rows_r;
+      burst_nxt.odd_row = odd_row_r;
     end
   end
 
@@ -159,20 +164,33 @@ module abx_rdma_gen
       tail_r <= OFF_W'(next_r.row_bytes - 16'd1);
       ahead_addr_r <= next_r.addr;
       ahead_dst_r <= next_r.dst;
+      pair_rows_r <= next_r.pair_rows;
+      next_odd_r <= 1'b0;
     end else if (row_setup) begin
       cur_line_r <= ahead_addr_r[AXI_ADDR_W-1:LINE_SHIFT];
       beats_left_r <= next_beats;
       off_r <= next_off;
       extra_r <= next_extra;
-      line_r <= ahead_dst_r - 1'b1;
       first_r <= 1'b1;
       ahead_addr_r <= ahead_addr_r + 64'(stride_r);
-      ahead_dst_r <= ahead_dst_r + line_addr_t'(dst_pitch_r);
       rows_left_r <= rows_left_r - 1'b1;
+      // Paired rows share a destination row, each line spread over two
+      if (pair_rows_r) begin
+        line_r <= ahead_dst_r - line_addr_t'(2);
+        odd_row_r <= next_odd_r;
+        next_odd_r <= !next_odd_r;
+        if (next_odd_r) begin
+          ahead_dst_r <= ahead_dst_r + line_addr_t'(dst_pitch_r);
+        end
+      end else begin
+        line_r <= ahead_dst_r - 1'b1;
+        odd_row_r <= 1'b0;
+        ahead_dst_r <= ahead_dst_r + line_addr_t'(dst_pitch_r);
+      end
     end else if (emit) begin
       cur_line_r <= {cur_line_r[ADDR_LINE_W-1:PAGE_LINE_W] + 1'b1, PAGE_LINE_W'(0)};
       beats_left_r <= beats_left_r - SEG_BEATS_W'(burst_beats);
-      line_r <= line_r + line_addr_t'(burst_beats);
+      line_r <= line_r + (line_addr_t'(burst_beats) << pair_rows_r);
       first_r <= 1'b0;
     end
 

@@ -48,6 +48,7 @@ package abx_rdma_pkg;
     logic [15:0]       rows;
     line_addr_t        dst;
     logic [7:0]        dst_pitch;
+    logic              pair_rows;
   } rd_req_t;
 
   // One burst of a row segment
@@ -66,6 +67,8 @@ package abx_rdma_pkg;
     logic [OFF_W-1:0]       off;
     logic [OFF_W-1:0]       tail;
     line_addr_t             line0;
+    logic                   pair_rows;
+    logic                   odd_row;
   } rd_burst_t;
 
   // Tracker entry fields kept in RAM
@@ -80,6 +83,8 @@ package abx_rdma_pkg;
     logic [OFF_W-1:0]       off;
     logic [OFF_W-1:0]       tail;
     line_addr_t             line0;
+    logic                   pair_rows;
+    logic                   odd_row;
   } rd_entry_t;
 
   // R beat matched to its entry
@@ -102,6 +107,9 @@ package abx_rdma_pkg;
     ctx_t              ctx;
     qid_t              qid;
     line_addr_t        addr;
+    logic              pair_rows;
+    logic              odd_row;
+    logic              half_only;
     line_t             data;
   } rd_line_t;
 

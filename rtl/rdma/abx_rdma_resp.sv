@@ -83,6 +83,9 @@ module abx_rdma_resp
   ctx_t                                                  s2_ctx_r;
   logic         [            SLOT_W-1:0]                 s2_slot_r;
   line_addr_t                                            s2_line_r;
+  logic                                                  s2_pair_rows_r;
+  logic                                                  s2_odd_row_r;
+  logic                                                  s2_short_r;
   logic                                                  s2_seg_first_r;
   logic                                                  s2_seg_last_r;
   logic                                                  s2_extra_r;
@@ -120,6 +123,9 @@ module abx_rdma_resp
   logic                                                  sp_valid_r;
   rd_line_t                                              sp_line_r;
   logic                                                  sp_accept;
+  logic                                                  sp_second_r;
+  logic                                                  sp_done;
+  line_t                                                 sp_half_data;
 
   // Lines held per context and queue
   logic         [           NUM_CTX-1:0][LINE_CNT_W-1:0] ctx_lines_r;
@@ -195,7 +201,11 @@ module abx_rdma_resp
       s2_qid_r <= i_beat.qid;
       s2_ctx_r <= i_beat.ctx;
       s2_slot_r <= i_beat.entry.slot;
-      s2_line_r <= i_beat.entry.line0 + line_addr_t'(i_beat.beat);
+      s2_line_r <= i_beat.entry.line0 +
+          (line_addr_t'(i_beat.beat) << i_beat.entry.pair_rows);
+      s2_pair_rows_r <= i_beat.entry.pair_rows;
+      s2_odd_row_r <= i_beat.entry.odd_row;
+      s2_short_r <= !i_beat.entry.tail[OFF_W-1];
       s2_seg_first_r <= i_beat.entry.seg_first && i_beat.beat == 8'd0;
       s2_seg_last_r <= i_beat.entry.seg_last && i_beat.last;
       s2_extra_r <= i_beat.entry.extra;
@@ -220,12 +230,18 @@ module abx_rdma_resp
     join_line.ctx   = s2_ctx_r;
     join_line.qid   = s2_qid_r;
     join_line.addr  = s2_line_r;
+    join_line.pair_rows = s2_pair_rows_r;
+    join_line.odd_row = s2_odd_row_r;
+    join_line.half_only = s2_pair_rows_r && s2_seg_last_r && s2_extra_r && s2_short_r;
     join_line.data  = join_data;
 
     flush_line.slot = s2_slot_r;
     flush_line.ctx  = s2_ctx_r;
     flush_line.qid  = s2_qid_r;
-    flush_line.addr = s2_line_r + 1'b1;
+    flush_line.addr = s2_line_r + (line_addr_t'(1) << s2_pair_rows_r);
+    flush_line.pair_rows = s2_pair_rows_r;
+    flush_line.odd_row = s2_odd_row_r;
+    flush_line.half_only = s2_pair_rows_r && s2_short_r;
     flush_line.data = s2_rot_r & tail_bits;
   end
 
@@ -284,8 +300,13 @@ module abx_rdma_resp
     end
   end
 
-  // Drop lines of killed work, load the next one for the scratchpad
-  assign load = !sp_valid_r || i_sp_ready;
+  // Drop lines of killed work, load the next one for the scratchpad. A
+  // paired-row line is written as two half lines, its first half at the
+  // line address and its second half at the next one. The second half of a
+  // row's last line is skipped when it holds no byte of the row, because
+  // there it would land on the next pair of rows.
+  assign sp_done = sp_accept && (!sp_line_r.pair_rows || sp_second_r || sp_line_r.half_only);
+  assign load = !sp_valid_r || sp_done;
   assign pick_flush = flush_valid;
   assign pick_valid = flush_valid || join_valid;
   assign pick = pick_flush ? flush_head : join_head;
@@ -308,18 +329,38 @@ module abx_rdma_resp
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_second_r <= 1'b0;
+    end else if (load) begin
+      sp_second_r <= 1'b0;
+    end else if (sp_accept) begin
+      sp_second_r <= 1'b1;
+    end
+  end
+
+  // Place a half line in the half of the row's parity
+  assign sp_half_data = sp_second_r ? {2{sp_line_r.data[LINE_W/2+:LINE_W/2]}} :
+      {2{sp_line_r.data[0+:LINE_W/2]}};
+
   always_comb begin
     o_sp_req = '0;
     o_sp_req.we = 1'b1;
     o_sp_req.cw_en = '1;
     o_sp_req.addr = sp_line_r.addr;
     o_sp_req.wdata = sp_line_r.data;
+    if (sp_line_r.pair_rows) begin
+      o_sp_req.cw_en = sp_line_r.odd_row ? {{(CW_PER_LINE / 2) {1'b1}}, {(CW_PER_LINE / 2) {1'b0}}} :
+          {{(CW_PER_LINE / 2) {1'b0}}, {(CW_PER_LINE / 2) {1'b1}}};
+      o_sp_req.addr = sp_line_r.addr + line_addr_t'(sp_second_r);
+      o_sp_req.wdata = sp_half_data;
+    end
   end
   assign o_sp_valid   = sp_valid_r;
 
   // A line presented before its job was killed is still written, but it no
   // longer counts toward a request that has already been reported done.
-  assign o_line_valid = sp_accept && !i_ctx_abort[sp_line_r.ctx] && !i_q_kill[sp_line_r.qid];
+  assign o_line_valid = sp_done && !i_ctx_abort[sp_line_r.ctx] && !i_q_kill[sp_line_r.qid];
   assign o_line_slot  = sp_line_r.slot;
 
   // Count lines held in the buffers

@@ -102,6 +102,7 @@ module abx_rdma_slots
     ram_in.rows = i_ld.rows;
     ram_in.dst = i_ld.dst;
     ram_in.dst_pitch = i_ld.dst_pitch;
+    ram_in.pair_rows = i_ld.pair_rows;
   end
 
   abx_ram_1r1w #(

@@ -163,6 +163,8 @@ module abx_rdma_track
       alloc_entry.off = burst.off;
       alloc_entry.tail = burst.tail;
       alloc_entry.line0 = burst.line0;
+      alloc_entry.pair_rows = burst.pair_rows;
+      alloc_entry.odd_row = burst.odd_row;
     end
   end
 

@@ -279,6 +279,8 @@ module abx_seq_load
           req.row_bytes = elem_bytes(four_r, 16'(st_rows));
           req.rows = 16'(k_len);
           req.dst_pitch = 8'(A_PITCH_T);
+          // Four-bit rows along K are stored in pairs, one per half line
+          req.pair_rows = four_r;
         end else begin
           req.addr = add_offset(walk_r[GEN_A], OFFSET_W'(k0_bytes));
           req.row_bytes = elem_bytes(four_r, 16'(k_len));
@@ -299,6 +301,7 @@ module abx_seq_load
           req.row_bytes = elem_bytes(four_r, 16'(st_cols));
           req.rows = 16'(k_len);
           req.dst_pitch = 8'(B_PITCH_NT);
+          req.pair_rows = four_r;
         end
         req.dst = cur_half_r ? line_addr_t'(B_BASE + PANEL_B_LINES) : line_addr_t'(B_BASE);
       end

@@ -199,13 +199,19 @@ module tb_feed;
     return mem[line][8*byte_index+:8];
   endfunction
 
-  // Element of a stored matrix: row, element offset within the row
+  // Element of a stored matrix: row, element offset within the row. Rows
+  // along K of a four-bit direct operand are stored in pairs, the even row
+  // in the low half of each line and the odd row in the high half.
   function automatic bit [7:0] stored_element(input int base, input int pitch, input int row,
-                                              input int elem, input bit four_bit);
+                                              input int elem, input bit four_bit,
+                                              input bit direct);
     int byte_offset;
     bit [7:0] x;
     byte_offset = four_bit ? elem / 2 : elem;
-    x = mem_byte(base + row * pitch + byte_offset / LB, byte_offset % LB);
+    if (four_bit && direct)
+      x = mem_byte(base + (row / 2) * pitch + byte_offset / (LB / 2),
+                   (row % 2) * (LB / 2) + byte_offset % (LB / 2));
+    else x = mem_byte(base + row * pitch + byte_offset / LB, byte_offset % LB);
     if (four_bit) return (elem % 2) ? {4'd0, x[7:4]} : {4'd0, x[3:0]};
     return x;
   endfunction
@@ -214,16 +220,16 @@ module tb_feed;
     bit four_bit;
     four_bit = (p.fmt == FMT_INT4 || p.fmt == FMT_MXFP4);
     if (r >= p.rows || k >= p.k_len) return 0;
-    if (!p.trans_a) return stored_element(p.a_base, A_PITCH_NT, p.tile_m + r, k, four_bit);
-    return stored_element(p.a_base, A_PITCH_T, k, p.tile_m + r, four_bit);
+    if (!p.trans_a) return stored_element(p.a_base, A_PITCH_NT, p.tile_m + r, k, four_bit, 0);
+    return stored_element(p.a_base, A_PITCH_T, k, p.tile_m + r, four_bit, 1);
   endfunction
 
   function automatic bit [7:0] b_element(input pass_t p, input int c, input int k);
     bit four_bit;
     four_bit = (p.fmt == FMT_INT4 || p.fmt == FMT_MXFP4);
     if (c >= p.cols || k >= p.k_len) return 0;
-    if (p.trans_b) return stored_element(p.b_base, B_PITCH_T, p.tile_n + c, k, four_bit);
-    return stored_element(p.b_base, B_PITCH_NT, k, p.tile_n + c, four_bit);
+    if (p.trans_b) return stored_element(p.b_base, B_PITCH_T, p.tile_n + c, k, four_bit, 0);
+    return stored_element(p.b_base, B_PITCH_NT, k, p.tile_n + c, four_bit, 1);
   endfunction
 
   function automatic bit [7:0] a_scale(input pass_t p, input int r, input int blk);
@@ -870,10 +876,9 @@ module tb_feed;
       queue_pass(p, 0);
     end
     drain_out(400000);
-    // Slow modes send a slot every other cycle
+    // MXFP4 sends a slot every other cycle
     busy_slots = valid_slots;
-    if (fmt == FMT_MXFP4 || (fmt == FMT_INT4 && (trans_a || !trans_b)))
-      busy_slots = 2 * valid_slots;
+    if (fmt == FMT_MXFP4) busy_slots = 2 * valid_slots;
     rate = real'(busy_slots) / real'(last_valid - first_valid + 1);
     $display("  %s: %0d slots in %0d cycles, %.3f of the peak", name, valid_slots,
              last_valid - first_valid + 1, rate);
@@ -1192,12 +1197,16 @@ module tb_feed;
     test_rate("rate_int8_direct", FMT_INT8, 1, 0, K_STEP, 8, 0.97);
     test_rate("rate_int4_buffered", FMT_INT4, 0, 1, K_STEP, 8, 0.97);
     test_rate("rate_int4_direct", FMT_INT4, 1, 0, K_STEP, 8, 0.97);
+    test_rate("rate_int4_a_direct", FMT_INT4, 1, 1, K_STEP, 8, 0.97);
+    test_rate("rate_int4_b_direct", FMT_INT4, 0, 0, K_STEP, 8, 0.97);
     // A pass with A not transposed reads one line per row, so 32-cycle
     // passes are bound by the port once the array has more than 32 rows
     test_rate("rate_int8_32", FMT_INT8, 0, 1, 32, 24, 0.9 * 32.0 / real'((R > 32) ? R : 32));
     if (FP_ENABLE) begin
       test_rate("rate_e4m3", FMT_E4M3, 0, 0, K_STEP, 8, 0.97);
       test_rate("rate_mxfp4", FMT_MXFP4, 1, 1, K_STEP, 8, 0.97);
+      test_rate("rate_mxfp4_direct", FMT_MXFP4, 1, 0, K_STEP, 8, 0.97);
+      test_rate("rate_mxfp4_buffered", FMT_MXFP4, 0, 1, K_STEP, 8, 0.97);
     end
     if (FP_ENABLE) test_nan("e4m3_nan");
     test_poison("poison");

@@ -345,6 +345,7 @@ module tb_rdma;
           ld.rows <= 16'(l.rows);
           ld.dst <= line_addr_t'(l.dst);
           ld.dst_pitch <= 8'(l.pitch);
+          ld.pair_rows <= 1'b0;
         end
       end
     end
