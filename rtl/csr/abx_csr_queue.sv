@@ -258,7 +258,9 @@ module abx_csr_queue
     end
   end
 
-  assign last_error = own_newer_r ? own_last_r : i_status.last_error;
+  // The lifecycle unit clears its code a cycle after RESET_DONE rises and logs nothing more
+  // for the queue until it is enabled, so hide its code while RESET_DONE shows
+  assign last_error = own_newer_r ? own_last_r : reset_done ? '0 : i_status.last_error;
 
   // Register acknowledgements and completions apart from the register port and the
   // completion unit. The extra completion stage keeps every completion that meets an

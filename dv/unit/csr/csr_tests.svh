@@ -1336,6 +1336,11 @@ task automatic test_doorbell_reset();
   expect_read(qpage(q, Q_STATUS), ST_RESET_DONE, "RESET_DONE only");
   check(doorbells[q] == rings_before, "no doorbell leaks out of the reset");
 
+  // A code the lifecycle unit clears late never shows beside RESET_DONE
+  m_last_error[q] = 8'h01;
+  expect_read(qpage(q, Q_STATUS), ST_RESET_DONE, "LAST_ERROR hidden while RESET_DONE shows");
+  m_last_error[q] = 8'h00;
+
   // After the reset a doorbell needs a new enable
   wr(qpage(q, Q_DOORBELL), 32'h1);
   check(doorbells[q] == rings_before, "doorbell to the reset queue dropped");
