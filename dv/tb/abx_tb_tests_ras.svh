@@ -281,15 +281,19 @@ endfunction
 // SLVERR and DECERR on every kind of job read and write: code, detail, address and log entry
 task automatic test_top_job_error_kinds();
   int unsigned checked_jobs = 0;
+  bit dead[NUM_QUEUES];
+  int unsigned turn = 0;
   build_env();
   dut_memory();
   u_mem.cfg.stress(5);
-  rings[0].setup(16);
-  rings[1].setup(16);
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    rings[q].setup(16);
+    dead[q] = 0;
+  end
   for (int c = 0; c < 2 * KIND_COUNT; c++) begin
     fault_kind_e kind = fault_kind_e'(c / 2);
     bit [1:0] resp = c % 2 ? ABX_AXI_DECERR : ABX_AXI_SLVERR;
-    int unsigned q = (c + c / 2) % 2;
+    int unsigned q = turn % NUM_QUEUES;
     int unsigned reads_from = u_mem.log.reads.size();
     int unsigned writes_from = u_mem.log.writes.size();
     abx_job bad = gemm_job(
@@ -309,6 +313,11 @@ task automatic test_top_job_error_kinds();
     int code = ABX_ST_READ_ERROR;
     int detail = 0;
     int log_code;
+
+    // A queue that could not be reset after a stall is left out
+    for (int i = 0; i < NUM_QUEUES && dead[q]; i++) q = (q + 1) % NUM_QUEUES;
+    if (dead[q]) return;
+    turn = q + 1;
     cmd.a_transposed = c % 3 == 1;
     cmd.b_transposed = c % 3 == 2;
     if (kind == KIND_BIAS || kind == KIND_SCALE) begin
@@ -404,7 +413,7 @@ task automatic test_top_job_error_kinds();
         abx_tb_report::check(entries[index].addr == burst, $sformatf(
                              "RING_READ_ERROR address %h, burst %h", entries[index].addr, burst));
       u_mem.cfg.errors.delete();
-      reset_and_collect(q, bad.name, returned);
+      reset_and_collect(q, bad.name, returned, 40_000);
       read_error_log(entries);
       resetup(q, 16);
       good = gemm_job($sformatf("after_%s", bad.name), 5, 6, 7);
@@ -418,17 +427,24 @@ task automatic test_top_job_error_kinds();
     rings[q].build(good);
     rings[q].post(good);
     rings[q].notify();
-    rings[q].drain(150_000);
+    rings[q].drain(60_000);
     u_mem.cfg.errors.delete();
     checked_jobs += 2;
     if (rings[q].pending.size() != 0) begin
       abx_job returned[$];
+      bit [31:0] value;
       abx_tb_report::error(
           $sformatf("%s: queue %0d stopped, resetting it, %s", bad.describe(), q, mem_state()));
-      reset_and_collect(q, bad.name, returned);
+      reset_and_collect(q, bad.name, returned, 40_000);
       read_error_log(entries);
-      resetup(q, 16);
       checked_jobs -= 2 - returned.size();
+      qread(q, ABX_Q_STATUS, value);
+      if (!value[4]) begin
+        dead[q] = 1;
+        rings[q].pending.delete();
+        rings[q].posted = rings[q].completed;
+        monitor.queue_setup(rings[q].geom);
+      end else resetup(q, 16);
       continue;
     end
 
