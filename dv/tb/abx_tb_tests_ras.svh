@@ -584,6 +584,7 @@ endtask
 // Operand reads of one queue that memory answers very late, beside a streaming queue
 task automatic test_top_dead_reads_isolation();
   localparam longint unsigned DEAD = 40_000;
+  localparam int unsigned BUDGET = 8;
   abx_job returned[$];
   bit [31:0] value;
   bit seen;
@@ -598,10 +599,14 @@ task automatic test_top_dead_reads_isolation();
     longint unsigned last_response;
     int unsigned streamed = rings[1].completed;
 
-    // Queue 0 issues operand reads that stay unanswered
+    // Queue 0 issues operand reads that stay unanswered; its budget bounds the stall
     u_mem.cfg.id_read_delay[NUM_QUEUES] = DEAD;
-    post_and_ring(0, gemm_job($sformatf("dead_%0d", round), 2 * abx_cfg_pkg::ARRAY_ROWS,
-                              abx_cfg_pkg::ARRAY_COLS + 7, 90));
+    begin
+      abx_job job = gemm_job($sformatf("dead_%0d", round), 2 * abx_cfg_pkg::ARRAY_ROWS,
+                             abx_cfg_pkg::ARRAY_COLS + 7, 90);
+      if (round == 0) job.cmd.budget = BUDGET;
+      post_and_ring(0, job);
+    end
     wait_open_read(NUM_QUEUES, 100_000, seen);
     abx_tb_report::check(seen, "no operand read of queue 0");
     dead_from = u_mem.stats.cycle;
@@ -621,12 +626,22 @@ task automatic test_top_dead_reads_isolation();
     $display("[%0t] round %0d: %0d jobs streamed %0d cycles into the stall", $time, round,
              rings[1].completed - streamed, u_mem.stats.cycle - dead_from);
     abx_tb_report::check(
-        rings[1].pending.size() == 0 && u_mem.stats.cycle < dead_from + DEAD - 1000, $sformatf(
+        rings[1].pending.size() == 0 && u_mem.stats.cycle < dead_from + DEAD / 2, $sformatf(
         "queue 1 needed %0d cycles for 6 jobs while queue 0 operand reads were held for %0d",
         u_mem.stats.cycle - dead_from, DEAD));
     if (round == 0) begin
-      // The late data still makes a correct result
-      rings[0].drain(DEAD + 100_000);
+      // The job ends with its budget long before its reads answer
+      drain_returns(rings[0], 0, returned, DEAD + 100_000, ABX_ST_BUDGET);
+      if (returned.size() > 0) begin
+        abx_job job = returned[$];
+        $display("[%0t] %s returned with code %h %0d cycles into the stall", $time,
+                 job.describe(), job.status[0], job.used_cycle - dead_from);
+        abx_tb_report::check(
+            job.status[0] == ABX_ST_BUDGET && job.used_cycle < dead_from + DEAD / 2, $sformatf(
+            "%s with budget %0d returned code %h %0d cycles into a %0d-cycle stall",
+            job.describe(), BUDGET, job.status[0], job.used_cycle - dead_from, DEAD));
+      end
+      returned.delete();
     end else begin
       // The reset waits for the late reads, then the queue idles within the limit
       if (open_before(0, reset_at) > 0) begin
