@@ -380,6 +380,7 @@ module abx_tb_top;
   `include "abx_tb_tests_perf.svh"
   `include "abx_tb_tests_fault.svh"
   `include "abx_tb_tests_ras.svh"
+  `include "abx_tb_tests_ecc.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -469,6 +470,10 @@ module abx_tb_top;
   `ABX_TB_TEST(top_error_log_multi_queue)
   `ABX_TB_TEST(top_register_races)
   `ABX_TB_TEST(top_queue_reset_first_access)
+  `ABX_TB_TEST(top_scrub_idle_line)
+  `ABX_TB_TEST(top_spad_single_bit)
+  `ABX_TB_TEST(top_spad_double_bit)
+  `ABX_TB_TEST(top_spad_retry_poison)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
