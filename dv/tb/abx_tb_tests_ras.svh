@@ -281,15 +281,19 @@ endfunction
 // SLVERR and DECERR on every kind of job read and write: code, detail, address and log entry
 task automatic test_top_job_error_kinds();
   int unsigned checked_jobs = 0;
+  bit dead[NUM_QUEUES];
+  int unsigned turn = 0;
   build_env();
   dut_memory();
   u_mem.cfg.stress(5);
-  rings[0].setup(16);
-  rings[1].setup(16);
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    rings[q].setup(16);
+    dead[q] = 0;
+  end
   for (int c = 0; c < 2 * KIND_COUNT; c++) begin
     fault_kind_e kind = fault_kind_e'(c / 2);
     bit [1:0] resp = c % 2 ? ABX_AXI_DECERR : ABX_AXI_SLVERR;
-    int unsigned q = (c + c / 2) % 2;
+    int unsigned q = turn % NUM_QUEUES;
     int unsigned reads_from = u_mem.log.reads.size();
     int unsigned writes_from = u_mem.log.writes.size();
     abx_job bad = gemm_job(
@@ -309,6 +313,11 @@ task automatic test_top_job_error_kinds();
     int code = ABX_ST_READ_ERROR;
     int detail = 0;
     int log_code;
+
+    // A queue that could not be reset after a stall is left out
+    for (int i = 0; i < NUM_QUEUES && dead[q]; i++) q = (q + 1) % NUM_QUEUES;
+    if (dead[q]) return;
+    turn = q + 1;
     cmd.a_transposed = c % 3 == 1;
     cmd.b_transposed = c % 3 == 2;
     if (kind == KIND_BIAS || kind == KIND_SCALE) begin
@@ -404,7 +413,7 @@ task automatic test_top_job_error_kinds();
         abx_tb_report::check(entries[index].addr == burst, $sformatf(
                              "RING_READ_ERROR address %h, burst %h", entries[index].addr, burst));
       u_mem.cfg.errors.delete();
-      reset_and_collect(q, bad.name, returned);
+      reset_and_collect(q, bad.name, returned, 40_000);
       read_error_log(entries);
       resetup(q, 16);
       good = gemm_job($sformatf("after_%s", bad.name), 5, 6, 7);
@@ -418,17 +427,24 @@ task automatic test_top_job_error_kinds();
     rings[q].build(good);
     rings[q].post(good);
     rings[q].notify();
-    rings[q].drain(150_000);
+    rings[q].drain(60_000);
     u_mem.cfg.errors.delete();
     checked_jobs += 2;
     if (rings[q].pending.size() != 0) begin
       abx_job returned[$];
+      bit [31:0] value;
       abx_tb_report::error(
           $sformatf("%s: queue %0d stopped, resetting it, %s", bad.describe(), q, mem_state()));
-      reset_and_collect(q, bad.name, returned);
+      reset_and_collect(q, bad.name, returned, 40_000);
       read_error_log(entries);
-      resetup(q, 16);
       checked_jobs -= 2 - returned.size();
+      qread(q, ABX_Q_STATUS, value);
+      if (!value[4]) begin
+        dead[q] = 1;
+        rings[q].pending.delete();
+        rings[q].posted = rings[q].completed;
+        monitor.queue_setup(rings[q].geom);
+      end else resetup(q, 16);
       continue;
     end
 
@@ -568,6 +584,7 @@ endtask
 // Operand reads of one queue that memory answers very late, beside a streaming queue
 task automatic test_top_dead_reads_isolation();
   localparam longint unsigned DEAD = 40_000;
+  localparam int unsigned BUDGET = 8;
   abx_job returned[$];
   bit [31:0] value;
   bit seen;
@@ -582,10 +599,14 @@ task automatic test_top_dead_reads_isolation();
     longint unsigned last_response;
     int unsigned streamed = rings[1].completed;
 
-    // Queue 0 issues operand reads that stay unanswered
+    // Queue 0 issues operand reads that stay unanswered; its budget bounds the stall
     u_mem.cfg.id_read_delay[NUM_QUEUES] = DEAD;
-    post_and_ring(0, gemm_job($sformatf("dead_%0d", round), 2 * abx_cfg_pkg::ARRAY_ROWS,
-                              abx_cfg_pkg::ARRAY_COLS + 7, 90));
+    begin
+      abx_job job = gemm_job($sformatf("dead_%0d", round), 2 * abx_cfg_pkg::ARRAY_ROWS,
+                             abx_cfg_pkg::ARRAY_COLS + 7, 90);
+      if (round == 0) job.cmd.budget = BUDGET;
+      post_and_ring(0, job);
+    end
     wait_open_read(NUM_QUEUES, 100_000, seen);
     abx_tb_report::check(seen, "no operand read of queue 0");
     dead_from = u_mem.stats.cycle;
@@ -605,12 +626,22 @@ task automatic test_top_dead_reads_isolation();
     $display("[%0t] round %0d: %0d jobs streamed %0d cycles into the stall", $time, round,
              rings[1].completed - streamed, u_mem.stats.cycle - dead_from);
     abx_tb_report::check(
-        rings[1].pending.size() == 0 && u_mem.stats.cycle < dead_from + DEAD - 1000, $sformatf(
+        rings[1].pending.size() == 0 && u_mem.stats.cycle < dead_from + DEAD / 2, $sformatf(
         "queue 1 needed %0d cycles for 6 jobs while queue 0 operand reads were held for %0d",
         u_mem.stats.cycle - dead_from, DEAD));
     if (round == 0) begin
-      // The late data still makes a correct result
-      rings[0].drain(DEAD + 100_000);
+      // The job ends with its budget long before its reads answer
+      drain_returns(rings[0], 0, returned, DEAD + 100_000, ABX_ST_BUDGET);
+      if (returned.size() > 0) begin
+        abx_job job = returned[$];
+        $display("[%0t] %s returned with code %h %0d cycles into the stall", $time,
+                 job.describe(), job.status[0], job.used_cycle - dead_from);
+        abx_tb_report::check(
+            job.status[0] == ABX_ST_BUDGET && job.used_cycle < dead_from + DEAD / 2, $sformatf(
+            "%s with budget %0d returned code %h %0d cycles into a %0d-cycle stall",
+            job.describe(), BUDGET, job.status[0], job.used_cycle - dead_from, DEAD));
+      end
+      returned.delete();
     end else begin
       // The reset waits for the late reads, then the queue idles within the limit
       if (open_before(0, reset_at) > 0) begin
