@@ -232,7 +232,7 @@ task automatic post_format_job(int unsigned q, string name, int unsigned in_form
   if ($urandom % 4 == 0) job.cmd.ldd = job.cmd.n + 1 + $urandom % 9;
   place_operands(job, $urandom % 3 * 2, $urandom % 3 * 2);
   if (nan && (in_format == ABX_IN_E4M3 || in_format == ABX_IN_MXFP4)) note = plant_nan(job.cmd);
-  rings[q].build(job, 1 + $urandom % 2);
+  rings[q].build(job, job.cmd.m > 1 ? 1 + $urandom % 2 : 1);
   rings[q].post_when_free(job, 150_000);
   rings[q].notify();
   $display("[%0t] posted %s %s out %0d act %0d scale %0d bias %0d %s", $time, job.describe(),
