@@ -1125,6 +1125,11 @@ Ordering rules
 7. With the ordered bit set, a job issues no read of A, B, MX scales, bias or
    scale until every D write of every earlier job of its queue has its B
    response. The bit does not order chain or command-block reads.
+8. Jobs use the array in dispatch order. Memory that answers slowly without an
+   error is not a fault, so a job whose operand reads are slow also delays the
+   jobs dispatched after it, on every queue. Its cycle budget bounds that
+   delay: once the budget expires, the job is aborted as in rule 6, its late
+   reads drain on its own queue's ID, and the other queues go on.
 
 Cycle budget
 ------------
