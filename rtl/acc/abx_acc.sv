@@ -166,6 +166,7 @@ module abx_acc
       slot_aborted[s] = state_r[s] != SL_FREE && (aborted_r[s] || i_ctx_abort[pass_r[s].ctx]);
       lane_start[s] = accept && next_r == 1'(s);
       lane_slot[s].active = state_r[s] != SL_FREE;
+      lane_slot[s].skipped = skipped_r[s];
       lane_slot[s].seq = pass_r[s].id[PASS_SEQ_W-1:0];
       lane_slot[s].is_fp = is_fp(pass_r[s].fmt);
       lane_slot[s].mxfp4 = pass_r[s].fmt == FMT_MXFP4;

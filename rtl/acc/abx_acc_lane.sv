@@ -109,6 +109,7 @@ module abx_acc_lane
   logic [PASS_SEQ_W-1:0] value_seq;
   logic [   BLOCK_W-1:0] blocks_next;
   logic                  pass_end;
+  logic                  skip_pass;
   logic [     CHK_W-1:0] row_sum_next;
 
   assign block_start = drain_r.valid && col_r == '0;
@@ -140,6 +141,10 @@ module abx_acc_lane
       (blocks_next == i_slot[owner].blocks || (block_start ? drain_r.pass_last : block_last_r));
   assign row_sum_next = (block_start ? '0 : row_sum_r) + CHK_W'($signed(drain_r.data));
 
+  // Step past a pass the feeder dropped, since no drain of it will come
+  assign skip_pass = !block_start && i_slot[cur_r].active && i_slot[cur_r].skipped &&
+      !arrived_r[cur_r];
+
   // Walk columns and blocks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,6 +174,9 @@ module abx_acc_lane
       end
       if ((block_end || broken) && owner_fp) begin
         mx_ptr_r <= mx_ptr_r + 1'b1;
+      end
+      if (skip_pass) begin
+        cur_r <= !cur_r;
       end
       if (pass_end) begin
         cur_r <= !owner;
@@ -503,8 +511,8 @@ module abx_acc_lane
     for (int s = 0; s < SLOTS; s++) begin
       fold_done[s] = i_slot[s].active && arrived_r[s] && flight_r[s] == '0 &&
           !(sum_hold_valid_r && sum_hold_owner_r == 1'(s));
-      verify_want[s] = fold_done[s] && !i_slot[s].is_fp && !verified_r[s] &&
-          (&loaded_r[s]) && sum_pend_r[s] == '0;
+      verify_want[s] = fold_done[s] && !i_slot[s].is_fp && !i_slot[s].skipped &&
+          !verified_r[s] && (&loaded_r[s]) && sum_pend_r[s] == '0;
     end
   end
 
@@ -545,7 +553,12 @@ module abx_acc_lane
       bad_set[cur_r] = 1'b1;
     end
     if (switch_pass && !arrived_r[cur_r]) begin
-      bad_set[cur_r] = 1'b1;
+      if (!i_slot[cur_r].skipped) begin
+        bad_set[cur_r] = 1'b1;
+      end
+      arrived_set[cur_r] = 1'b1;
+    end
+    if (skip_pass) begin
       arrived_set[cur_r] = 1'b1;
     end
     if ((broken || tag_mismatch) && i_slot[owner].active) begin
@@ -683,6 +696,9 @@ module abx_acc_lane
   // Drained values always find room in the stash
   assert property (!stash_overflow)
   else $error("abx_acc_lane: stash overflow");
+
+  // A dropped pass owns no drain
+  assert property (cvt_in |-> !i_slot[owner].skipped);
 
   // Column scales travel with the drains
   assert property (drain_r.valid && owned && owner_fp |-> i_col_scale.valid && i_col_scale.col == col_r);

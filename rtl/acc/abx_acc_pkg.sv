@@ -34,6 +34,7 @@ package abx_acc_pkg;
   // What a lane needs to know about the pass in a slot
   typedef struct packed {
     logic                  active;
+    logic                  skipped;
     logic [PASS_SEQ_W-1:0] seq;
     logic                  is_fp;
     logic                  mxfp4;
