@@ -111,6 +111,8 @@ module tb_acc;
   logic                      o_pass_ready;
   pass_t                     i_pass;
   logic                      i_feed_ready;
+  logic                      i_skip_valid;
+  logic     [PASS_SEQ_W-1:0] i_skip_seq;
   drain_t   [ARRAY_ROWS-1:0] i_drain;
   chk_t     [ARRAY_ROWS-1:0] i_chk;
   arr_err_t                  i_arr_err;
@@ -140,8 +142,8 @@ module tb_acc;
       .o_pass_ready     (o_pass_ready),
       .i_pass           (i_pass),
       .i_feed_ready     (i_feed_ready),
-      .i_skip_valid     (1'b0),
-      .i_skip_seq       ('0),
+      .i_skip_valid     (i_skip_valid),
+      .i_skip_seq       (i_skip_seq),
       .i_drain          (i_drain),
       .i_chk            (i_chk),
       .i_arr_err        (i_arr_err),
@@ -189,6 +191,7 @@ module tb_acc;
     int            fault_col;
     bit            expect_bad;
     bit            aborted;
+    bit            dropped;
     bit            accepted;
     int            slot;
     bit            done;
@@ -515,8 +518,12 @@ module tb_acc;
         p = issue_q.pop_front();
         p.accepted = 1'b1;
         p.slot = int'(u_dut.next_r);
-        schedule(p);
-        if (p.pass.last_k && !p.expect_bad && p.fault != FAULT_POISON && !p.aborted) begin
+        // The feeder sends nothing of a pass it drops
+        if (!p.dropped) begin
+          schedule(p);
+        end
+        if (p.pass.last_k && !p.expect_bad && p.fault != FAULT_POISON && !p.aborted &&
+            !p.dropped) begin
           stream_q.push_back(p);
         end
         i_pass_valid <= 1'b0;
@@ -902,6 +909,8 @@ module tb_acc;
     cvt_value = '0;
     cvt_exponent = '0;
     i_ctx_abort = '0;
+    i_skip_valid = 1'b0;
+    i_skip_seq = '0;
     i_drain = '0;
     i_chk = '0;
     i_arr_err = '0;

@@ -105,6 +105,52 @@ task automatic run_abort(string name, fmt_in_e fmt);
   report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
 endtask
 
+// Drop a queued pass of an aborted job as the feeder does, then run clean passes
+// in both slots
+task automatic run_skip(string name, fmt_in_e fmt);
+  int      bad_before;
+  int      start;
+  ctx_t    ctx;
+  ctx_t    other;
+  pass_rec first;
+  pass_rec dropped;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  ctx = ctx_t'($urandom_range(0, NUM_CTX - 1));
+  other = ctx + 1'b1;
+
+  // Queue a clean pass, then one of the job to abort
+  first = make_pass(other, fmt, 0, ARRAY_ROWS, ARRAY_COLS, K_STEP, 1'b1, 1'b1, 0, 0, 1'b1, 1'b1);
+  issue(first, 1'b0);
+  dropped = make_pass(ctx, fmt, 1, ARRAY_ROWS, ARRAY_COLS, K_STEP, 1'b1, 1'b1, 0, 0, 1'b1,
+                      1'b1);
+  dropped.dropped = 1'b1;
+  issue(dropped, 1'b0);
+  start = cycle;
+  while (!dropped.accepted && cycle - start < TIMEOUT) @(posedge i_clk);
+  if (!dropped.accepted) begin
+    outcome_bad++;
+    $display("ERROR %s: the pass to drop was never accepted", name);
+  end
+
+  // Abort its job and report the drop
+  fork
+    abort_ctx(ctx);
+  join_none
+  repeat (2) @(negedge i_clk);
+  $display("%s: dropping pass %0d of context %0d", name, dropped.pass.id, ctx);
+  i_skip_valid = 1'b1;
+  i_skip_seq   = dropped.pass.id[PASS_SEQ_W-1:0];
+  @(negedge i_clk);
+  i_skip_valid = 1'b0;
+  wait fork;
+  job_stop[ctx] = 1'b0;
+
+  // Clean passes on two tiles, so both slots are busy again
+  run_job(other, fmt, 1, 2, ARRAY_ROWS, ARRAY_COLS, 2, K_STEP, FAULT_NONE, 0);
+  drain_passes(name);
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
 task automatic run_tests();
   fmt_in_e fp_fmts[2] = '{FMT_E4M3, FMT_MXFP4};
 
@@ -167,6 +213,10 @@ task automatic run_tests();
   run_abort("abort in the middle of an integer job", FMT_INT8);
   if (FP_ENABLE) begin
     run_abort("abort in the middle of an FP job", FMT_E4M3);
+  end
+  run_skip("dropped pass, then clean passes, integer", FMT_INT8);
+  if (FP_ENABLE) begin
+    run_skip("dropped pass, then clean passes, FP", FMT_MXFP4);
   end
 
   report("scratchpad accesses stay in the partial-sum region", stray_sp);
