@@ -4,7 +4,10 @@ Design review
 Abony-MXU walks split-ring job queues, runs GEMM passes on an output-stationary
 array with a checksum column, and returns results through one AXI4 manager
 port. Each row below is a fault that a concrete case showed in the plan, with
-the fix that the design now carries and the test or run that covers it.
+the fix that the design now carries and the test or run that covers it. A
+test named here runs in ``make test`` on the small, edge and server lists
+unless the row says otherwise, and ``doc/known_issues.rst`` names the ones that
+still fail.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +27,7 @@ the fix that the design now carries and the test or run that covers it.
        after quiesce has made the block idle. A response for no outstanding
        request is dropped and logged.
      - top_reset_mid_traffic, top_reset_after_quiesce, top_reset_block_alone
-       and top_access_first_cycle_after_reset pass (small build)
+       and top_access_first_cycle_after_reset (small, edge and server lists)
    * - 2
      - Drains of one array row collide. MXFP4 ends a block every 16 cycles, a
        short last E4M3 block ends a few cycles after the previous one, and the
@@ -35,8 +38,8 @@ the fix that the design now carries and the test or run that covers it.
        passes get bubbles, a short last FP block is padded with zeros, MXFP4
        issues a K pair every other cycle, and the check column has its own
        drain path.
-     - top_int8_pass_32_cycles passes; top_fp_drain_spacing (E4M3 and MXFP4,
-       K = 1, 33, 40, 64) fails (known issue)
+     - top_int8_pass_32_cycles; top_fp_drain_spacing (E4M3 and MXFP4,
+       K = 1, 33, 40, 64)
    * - 3
      - Two queues whose used rings fail hold four jobs each. Their contexts and
        the sequencer's load slot stay held until a reset, so the other queues
@@ -45,8 +48,9 @@ the fix that the design now carries and the test or run that covers it.
      - Entering needs-reset aborts every accepted job of the queue. A context
        is freed once its job is written or aborted and drained, and a return
        record per job waits for the used ring instead.
-     - top_needs_reset_isolation fails (known issue: the abort never
-       finishes); Murphi pipeline model passes
+     - top_needs_reset_isolation; top_fault_isolation_figures measures the
+       other queue's throughput (met) and the faulted queue's idle time
+       (missed, known issue); Murphi pipeline model
    * - 4
      - A queue reset right after a doorbell whose avail.idx read is slow
        reports done at once. After re-enable the stale avail.idx answers the
@@ -57,8 +61,8 @@ the fix that the design now carries and the test or run that covers it.
        entry until its response arrives, and reports done only with nothing
        outstanding. It leaves the queue disabled with its doorbell latch clear,
        and doorbells to a disabled or resetting queue are dropped.
-     - top_doorbell_during_reset fails (known issue: used length 0);
-       top_queue_reset_stale_read not yet written; Murphi message model passes
+     - top_doorbell_during_reset, top_queue_reset_stale_read,
+       top_queue_reset_late_reads; Murphi message model
    * - 5
      - A queue is disabled while one job computes and another walks, then
        given new ring addresses and re-enabled. The walking job fails and both
@@ -67,7 +71,7 @@ the fix that the design now carries and the test or run that covers it.
      - Ring addresses and size are locked until the queue is inactive. Clearing
        enable stops acceptance, and accepted jobs finish and return on the
        original ring.
-     - top_disable_mid_job fails (known issue: used length 0)
+     - top_disable_mid_job
    * - 6
      - An MXFP4 job of 256 x 256 x 1024 with A not transposed needs one line
        per scale row, twice the scale region, so half the rows use wrong
@@ -75,22 +79,23 @@ the fix that the design now carries and the test or run that covers it.
      - high
      - The MX scale region is two 32 KiB halves, enough for one line per scale
        row in either orientation.
-     - not yet run: top_mxfp4_full_supertile (every transpose combination)
+     - dv/unit/seq/run.sh (mx_full: every scale load of a full super-tile in
+       every transpose combination); top_mxfp4_super_tile is in ``make long``
+       and has not been run
    * - 7
      - An E4M3 NaN element is decoded as a normal number in both the cell and
        the check column, so a finite wrong value is reported as success.
      - medium
      - The feeder detects NaN elements and NaN E8M0 scales, feeds zero into the
        array and flags the block, and the accumulator gives the canonical NaN.
-     - top_fp_nan_propagation fails (known issue)
+     - top_fp_nan_propagation
    * - 8
      - An INT4 job with K = 3 reads a non-zero padding nibble, and the cell and
        the check column both include it, so D is wrong and passes the check.
      - medium
      - The feeder zeroes every element at or beyond K, to the nibble, and every
        row beyond M and column beyond N, without reading the scratchpad.
-     - top_int8_edge_padding passes; top_four_bit_padding (INT4 and MXFP4)
-       fails on MXFP4 (known issue)
+     - top_int8_edge_padding; top_four_bit_padding (INT4 and MXFP4)
    * - 9
      - Tile-buffer entries that passed the check wait unprotected until
        writeback or post, and a misrouted scratchpad address returns
@@ -100,7 +105,9 @@ the fix that the design now carries and the test or run that covers it.
      - Tile-buffer entries carry parity checked on every read, all lanes check
        their row sums once more before writeback, and the line address is
        folded into the SECDED check bits.
-     - not yet run: the fault-injection campaign is not built
+     - top_upset_retry with a tile-buffer upset; the upset campaign sample on
+       the small build (suite fault_small); the server campaign
+       (``make campaign``) has not been run
    * - 10
      - A four-bit operand with K = 65,535 needs lda = 65,536, a full FP32 D does
        not fit one 4 GiB descriptor, and a 32-bit cycle budget is too short for
@@ -109,8 +116,7 @@ the fix that the design now carries and the test or run that covers it.
      - Leading dimensions are 32 bits, the format word is 16 bits, the budget
        counts units of 256 cycles, and D may span one to eight descriptors of
        whole rows.
-     - top_d_multi_descriptor passes; top_command_field_limits not yet
-       written
+     - top_d_multi_descriptor; top_command_field_limits not yet written
    * - 11
      - The edge build has 32-byte lines, but the scratchpad was described with
        64-byte lines of eight codewords.
@@ -127,7 +133,7 @@ the fix that the design now carries and the test or run that covers it.
        context number is dropped. Completion writes are tagged with queue and
        record slot, and aborts match only contexts the queue owns.
      - Murphi pipeline model (a 25-state counterexample without the fix);
-       top_context_reuse_after_needs_reset not yet written
+       top_context_reuse_isolation
    * - 13
      - Two jobs queued together where the second reads the first one's D as
        its A. The second job's loads run during the first job's compute, so it
@@ -136,8 +142,8 @@ the fix that the design now carries and the test or run that covers it.
      - A format-word bit orders a job's operand reads after every earlier D
        write of its queue. Without it the order is free, and the specification
        says so.
-     - not yet run: top_ordered_dependency (the sequencer's unit testbench
-       checks the ordered hold)
+     - top_ordered_dependency; the sequencer's unit testbench checks the
+       ordered hold
    * - 14
      - Dead operand reads of one queue, to memory that answers very late, sit
        on shared IDs in front of another queue's reads and fill the shared
@@ -146,7 +152,7 @@ the fix that the design now carries and the test or run that covers it.
      - Each queue has its own operand and D ID (NUM_QUEUES + q), and one queue
        can hold only a capped share of tracker entries and write credits.
      - dv/unit/rdma/run.sh (one queue streams beside 32 dead reads of
-       another); top_dead_reads_isolation not yet written
+       another); top_dead_reads_isolation
    * - 15
      - A guest posts work while its queue is disabled, and its doorbell is
        dropped. After re-enable nothing makes the queue read avail.idx, so the
@@ -154,7 +160,7 @@ the fix that the design now carries and the test or run that covers it.
      - high
      - A successful enable acts as a doorbell, so the queue reads avail.idx
        and runs the normal clear-and-re-read sequence before it idles.
-     - top_enable_acts_as_doorbell passes (small build); Murphi message model
+     - top_enable_acts_as_doorbell; Murphi message model
    * - 16
      - An upset in a valid or pass-start tag in the row skew makes every cell
        of the row and the check column skip the same product, so the row is
@@ -163,7 +169,8 @@ the fix that the design now carries and the test or run that covers it.
      - Control tags carry parity from where they are made, checked every cycle
        (bubbles included) where the chains leave the array, and a mismatch
        marks the pass bad.
-     - not yet run: the fault-injection campaign is not built
+     - dv/unit/array/run.sh (control-tag upsets); the upset campaign sample
+       on the small build; the server campaign has not been run
    * - 17
      - The cycle budget had no defined start. Counted from dispatch, a job that
        waits for another queue's long pass is aborted, and counted from its
@@ -172,5 +179,5 @@ the fix that the design now carries and the test or run that covers it.
      - The count starts at the job's first operand request and pauses while
        the job is loaded and waits only for another job's passes to leave the
        array. The specification states the tolerance a testbench allows.
-     - not yet run: top_budget_shared_array, top_budget_stalled_load;
-       top_budget_expiry fails (known issue)
+     - top_budget_expiry, top_budget_shared; a stalled first load is not
+       tested on its own
