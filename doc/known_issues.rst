@@ -59,9 +59,9 @@ Targets not met or not measured
        The server campaign of 2,000 upsets (``make campaign``) has not been
        run.
    * - Faulted or reset queue idle within 1,000 cycles
-     - Missed at the first attempt: 2,611 cycles on the small build and 5,499
-       on the edge build (top_fault_isolation_figures). Not measured on the
-       server build.
+     - Missed at the first attempt: 2,611 cycles on the small build, 5,499
+       on the edge build and 11,182 on the server build
+       (top_fault_isolation_figures).
    * - Job on another queue keeps 80 % of its solo throughput
      - Met on the small and edge builds (span ratio 1.009 and 1.079). Not
        measured on the server build.
