@@ -63,8 +63,8 @@ Targets not met or not measured
        on the edge build and 11,182 on the server build
        (top_fault_isolation_figures).
    * - Job on another queue keeps 80 % of its solo throughput
-     - Met on the small and edge builds (span ratio 1.009 and 1.079). Not
-       measured on the server build.
+     - Met on every build (span ratio 1.009 small, 1.079 edge, 1.035 server
+       with a 256 x 256 x 256 INT8 job, top_fault_isolation_figures).
    * - 575 MHz (1.74 ns) on ASAP7
      - Not met at the first attempt. The edge build synthesizes, and every unit
        fails before buffering (worst slack -112,350 ps in the feeder). Much of

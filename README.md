@@ -74,7 +74,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | MAC utilization, 512 x 512 x 1024 INT8, server, 250-cycle read latency, 10 % ready backpressure, A and B not transposed | 148,319 cycles against a limit of 154,202, 88.4 % (target 85 %). The other three orientations have not been run. | `make perf` (top_perf_gemm_nn) |
 | Gap between two queued 256 x 256 x 256 INT8 jobs, server | 1,839 cycles (target 200): two jobs span 26,082 cycles, one alone 16,051 | `make perf` (top_perf_queue_gap) |
 | Faulted queue idle after its last response | 2,611 cycles (small), 5,499 (edge), 11,182 (server), target 1,000 | `make test` (top_fault_isolation_figures) |
-| Span of a job on another queue beside the faulted one, shared over solo | 1.009 (small, 64 x 64 x 64), 1.079 (edge, 128 x 128 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
+| Span of a job on another queue beside the faulted one, shared over solo | 1.009 (small, 64 x 64 x 64), 1.079 (edge, 128 x 128 x 256), 1.035 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | 50 upsets in INT8 and INT4 jobs: 42 without effect, 8 corrected, none detected, missed or hung, so all 8 upsets with an effect were corrected (16 % of all 50). The sample is too small to show the 99 % target, and the server campaign has not been run. The directed upset tests of `dv/tests/fault_small.list` pass. | `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
 | Feeder rate, small build, all four orientations where listed | INT8 one K a cycle, E4M3 one K a cycle, INT4 one K pair a cycle in every orientation, MXFP4 one K pair every other cycle | `dv/unit/feed/run.sh` |
 | Array busy cycles on a 512 x 512 x 1024 INT8 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | 131,072 of 136,217 cycles (96.2 %) | `dv/unit/seq/run.sh` (perf_gemm) |
