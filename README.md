@@ -82,5 +82,5 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Scratchpad, pass access pattern with all ports active | 4.9 to 5.1 lines a cycle, worst wait 23 cycles against a bound of 25 | `dv/unit/spad/run.sh` |
 | Synthesis, edge build, ASAP7 | 1,815,614 cells, 293,222 flops, 391 RAM macros, 402,874 um2. Every unit fails 1.74 ns before buffering (worst slack -112,350 ps in the feeder, where nets of over 2,000 loads dominate). The server build has not finished synthesis. | `make synth BUILD=edge` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
-| Top-level suites | Small build: 61 passed, 4 known failures. Edge build: 59 passed, 4 known failures. Server build: of the 41 tests in its list, 37 passed and 3 are known failures, and top_context_reuse_isolation had not finished when this table was written; 5 of the 23 tests of the server long list had run (top_int8_transpose, top_ring_malformed, top_disable_mid_job, top_enable_acts_as_doorbell, top_error_log), all passed. The known failures are named in `doc/known_issues.rst`. | `make test` (suites top_small, top_edge, top_server) |
+| Top-level suites | Small build: 61 passed, 4 known failures. Edge build: 59 passed, 4 known failures. Server build: of the 41 tests in its list, 38 passed and 3 are known failures; 5 of the 23 tests of the server long list had run (top_int8_transpose, top_ring_malformed, top_disable_mid_job, top_enable_acts_as_doorbell, top_error_log), all passed. The known failures are named in `doc/known_issues.rst`. | `make test` (suites top_small, top_edge, top_server) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
