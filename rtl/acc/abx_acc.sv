@@ -41,7 +41,6 @@ module abx_acc
   localparam int unsigned SETTLE_W = $clog2(ERR_SETTLE + 1);
   localparam int unsigned OUT_W = $clog2(SPAD_RD_LAT + 2);
   localparam int unsigned SUM_GROUPS = (LINE_VALS + 3) / 4;
-  localparam logic [7:0] DETAIL_PARITY = 8'd2;
 
   typedef enum logic [2:0] {
     SL_FREE   = 3'd0,
@@ -710,7 +709,7 @@ module abx_acc
       if (err_want != '0) begin
         o_err.ctx <= pass_r[err_pick].ctx;
         o_err.code <= poison_hit[err_pick] ? ST_POISON : ST_CHECKSUM;
-        o_err.detail <= poison_hit[err_pick] ? 8'd0 : DETAIL_PARITY;
+        o_err.detail <= poison_hit[err_pick] ? 8'd0 : CSUM_DETAIL_PARITY;
         o_err.addr <= '0;
       end
       for (int s = 0; s < SLOTS; s++) begin

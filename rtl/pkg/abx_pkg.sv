@@ -120,6 +120,10 @@ package abx_pkg;
     ST_CMD_INVALID     = 8'h17
   } status_e;
 
+  // Details of the CHECKSUM status
+  localparam logic [7:0] CSUM_DETAIL_RETRY = 8'd1;
+  localparam logic [7:0] CSUM_DETAIL_PARITY = 8'd2;
+
   // Descriptor flags
   localparam logic [15:0] DESC_F_NEXT = 16'h0001;
   localparam logic [15:0] DESC_F_WRITE = 16'h0002;

@@ -314,7 +314,7 @@ module abx_seq_issue
       if (done_fail) begin
         err_r.ctx <= done_ctx;
         err_r.code <= ST_CHECKSUM;
-        err_r.detail <= '0;
+        err_r.detail <= CSUM_DETAIL_RETRY;
         err_r.addr <= '0;
       end
     end
