@@ -172,32 +172,65 @@ task automatic test_top_spad_double_bit();
   drain_returns(rings[0], 0, returned, 1_000_000);
 endtask
 
-// A pass mismatch, then two-bit errors in every line original the retry re-reads them:
-// the job fails with POISON and uses none of the data
+// A pass mismatch, then two-bit errors in every line the retry re-reads: the job fails
+// with POISON and uses none of the data. The job is one pass, so no later pass meets the
+// poisoned lines first, and the accumulator bit is upset while its cell is adding.
 task automatic test_top_spad_retry_poison();
   int unsigned attempts = 12;
   int unsigned retried = 0;
-  string fragment;
+  int cells[$];
   build_env();
   dut_memory();
   if (!fault_setup()) return;
+  fault_find("u_cell.acc_r", cells);
+  if (cells.size() == 0) begin
+    abx_tb_report::error("no MAC cell accumulator found for upsets");
+    return;
+  end
   for (int unsigned a = 0; a < attempts && retried == 0; a++) begin
-    int flop = pick_target(fragment);
-    int bit_index = $urandom % flop_width(flop);
+    int flop = cells[$urandom % cells.size()];
+    int bit_index = $urandom % 32;
+    int valid_flops[$];
     int bits[$];
+    string cell_name;
     abx_job job;
     bit seen;
+    bit adding;
     int unsigned from;
+    longint unsigned start;
     bit [31:0] retries;
+    cell_name = flop_name(flop);
+    cell_name = cell_name.substr(0, cell_name.len() - 7);
+    fault_find({cell_name, ".valid_r"}, valid_flops);
+    if (valid_flops.size() != 1) begin
+      abx_tb_report::error($sformatf("no valid_r beside %s", flop_name(flop)));
+      return;
+    end
     fresh_block();
     axil.write32(16'(ABX_SCRUB_CTRL), 0);
-    job = upset_job(a, ABX_IN_INT8);
+    job = gemm_job($sformatf("retry_poison_%0d", a), abx_cfg_pkg::ARRAY_ROWS,
+                   abx_cfg_pkg::ARRAY_COLS, 32 + $urandom % 32);
+    place_operands(job, 2, 2);
     from = u_mem.log.reads.size();
     rings[0].build(job);
     rings[0].post(job);
     rings[0].notify();
     wait_operand_read(0, from, 200_000, seen);
-    wait_cycles(300 + $urandom % 600);
+
+    // Wait until the cell adds, then upset its sum and poison every line
+    start = cycle;
+    adding = 0;
+    while (!adding && cycle - start < 100_000) begin
+      @(negedge clk);
+`ifdef ABX_TB_FAULT
+      adding = abx_fault_peek(valid_flops[0], 0) != 0;
+`endif
+    end
+    if (!adding) begin
+      abx_tb_report::error($sformatf("%s never added", cell_name));
+      return;
+    end
+    wait_cycles($urandom % 8);
     upset(flop, bit_index);
     bits = '{3, 40};
     wait_cycles(20);
@@ -216,6 +249,6 @@ task automatic test_top_spad_retry_poison();
                          "%s: status %h after a retry over poisoned lines, expected POISON",
                          job.name, job.status[0]));
   end
-  abx_tb_report::check(retried > 0, $sformatf("no upset into %s caused a retry in %0d jobs",
-                                              fragment, attempts));
+  abx_tb_report::check(retried > 0, $sformatf(
+                       "no accumulator upset caused a retry in %0d jobs", attempts));
 endtask

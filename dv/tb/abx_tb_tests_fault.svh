@@ -393,7 +393,8 @@ task automatic test_top_upset_retry();
 endtask
 
 // The same register bit held wrong through the pass and its retry: only that job
-// fails with CHECKSUM detail 1, and its queue and another queue go on
+// fails with CHECKSUM detail 1, and its queue and another queue go on. The job is one
+// pass, because every pass through the held bit mismatches and is retried once.
 task automatic test_top_upset_twice();
   int unsigned attempts = 8;
   int unsigned failed = 0;
@@ -416,11 +417,12 @@ task automatic test_top_upset_twice();
     bit_index = $urandom % flop_width(flop);
     fresh_block();
     rings[1].setup(16);
-    job = upset_job(a, ABX_IN_INT8);
-    job.cmd.out_format = ABX_OUT_INT32;
-    job.cmd.scale_enable = 0;
-    job.cmd.bias_enable = 0;
-    job.cmd.activation = ABX_ACT_NONE;
+    job = gemm_job($sformatf("upset_%0d", a), 1 + $urandom % abx_cfg_pkg::ARRAY_ROWS,
+                   1 + $urandom % abx_cfg_pkg::ARRAY_COLS,
+                   16 + $urandom % (abx_cfg_pkg::K_STEP - 15));
+    job.cmd.a_transposed = $urandom % 2;
+    job.cmd.b_transposed = $urandom % 2;
+    place_operands(job, $urandom % 4 * 2, $urandom % 4 * 2);
     from = u_mem.log.reads.size();
     rings[0].build(job);
     rings[0].post(job);
@@ -438,6 +440,13 @@ task automatic test_top_upset_twice();
     wait_single(job, 400_000, seen);
     stuck_active = 0;
     wait_cycles(2);
+
+    // Clear the bit once released, as an idle accumulator holds zero; other registers
+    // may keep the wrong value, so a later pass may then be retried
+`ifdef ABX_TB_FAULT
+    if (abx_tb_report::contains(flop_name(flop), ".acc_r")) void'(abx_fault_set(flop, bit_index, 0));
+    else scoreboard.expect_no_retry = 0;
+`endif
     if (!seen) begin
       abx_tb_report::error($sformatf("%s never returned with %s held", job.name, flop_name(flop)));
       return;
