@@ -18,6 +18,9 @@ BUILD is small, server or edge.
   -p N      run N tests at a time (default 1)
   -T SEC    wall-clock limit per test (default 900)
   -n        skip the build and reuse the folder's binary
+
+ABX_VFLAGS adds Verilator arguments to the build, and ABX_COV_DIR names a folder
+for each test's coverage data.
 USAGE
 }
 
@@ -163,6 +166,10 @@ if [ $skip_build -eq 0 ]; then
   speed_flags+=" -MAKEFLAGS OPT_FAST=${ABX_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=${ABX_OPT_SLOW:--O0}"
   speed_flags+=" -MAKEFLAGS OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}"
   speed_flags+=" --x-assign unique --x-initial unique"
+  # Verilate the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt). The
+  # fault-injection build reaches their registers by name, so it stays flat.
+  hier_args=(--hierarchical dv/tb/abx_tb.vlt)
+  [[ " ${extra_args[*]} " == *" +define+ABX_TB_FAULT "* ]] && hier_args=()
   echo "building $build testbench from $filelist into $outdir"
   start=$(date +%s)
   # The testbench is behavioural code outside the RTL lint rules, so its lint and
@@ -174,7 +181,7 @@ if [ $skip_build -eq 0 ]; then
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
       -CFLAGS "-I$root/dv/model" \
       +incdir+dv/tb "${defines[@]}" "${model_define[@]}" "${extra_args[@]}" \
-      "$outdir/gen/abx_tb_regs_pkg.sv" -f "$filelist" \
+      "${hier_args[@]}" "$outdir/gen/abx_tb_regs_pkg.sv" -f "$filelist" \
       dv/tb/abx_tb_cfg_pkg.sv "${model_sources[@]}" dv/tb/abx_tb_pkg.sv \
       dv/tb/abx_axil_if.sv dv/tb/abx_tb_irq_if.sv dv/tb/abx_axi_mem.sv dv/tb/abx_tb_axi_mgr.sv \
       dv/tb/abx_tb_top.sv > "$outdir/build.log" 2>&1; then
@@ -196,7 +203,8 @@ run_one() {
   local start status line reason
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout "$limit" "$binary" +TEST="$name" $plusargs > "$log" 2>&1
+  timeout "$limit" "$binary" +TEST="$name" $plusargs \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/$tag.dat"} > "$log" 2>&1
   status=$?
   line=$(grep -m 1 -E "^TEST $name (PASS|FAIL)" "$log")
   if [ "$line" = "TEST $name PASS" ] && [ $status -eq 0 ]; then
