@@ -18,6 +18,9 @@ BUILD is small, server or edge.
   -p N      run N tests at a time (default 1)
   -T SEC    wall-clock limit per test (default 900)
   -n        skip the build and reuse the folder's binary
+
+ABX_VFLAGS adds Verilator arguments to the build, and ABX_COV_DIR names a folder
+for each test's coverage data.
 USAGE
 }
 
@@ -196,7 +199,8 @@ run_one() {
   local start status line reason
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout "$limit" "$binary" +TEST="$name" $plusargs > "$log" 2>&1
+  timeout "$limit" "$binary" +TEST="$name" $plusargs \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/$tag.dat"} > "$log" 2>&1
   status=$?
   line=$(grep -m 1 -E "^TEST $name (PASS|FAIL)" "$log")
   if [ "$line" = "TEST $name PASS" ] && [ $status -eq 0 ]; then

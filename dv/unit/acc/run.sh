@@ -46,7 +46,7 @@ for config in ${CONFIGS:-small edge server}; do
   echo "Building tb_acc ($config)"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define \
+      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
       -CFLAGS "-O1 -I$root/dv/model" -I"$here" --top-module tb_acc -Mdir "$dir/obj" -o sim \
       "${sources[@]}" "${csources[@]}" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
@@ -57,7 +57,7 @@ for config in ${CONFIGS:-small edge server}; do
 
   echo "Running tb_acc ($config), seed $seed"
   timeout 1200 "$dir/obj/sim" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 \
-      > "$dir/run.log" 2>&1
+      ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/acc_$config.dat"} > "$dir/run.log" 2>&1
   status=$?
   sed "s/^\(PASS\|FAIL\) /\1 $config /" "$dir/run.log" | grep -v '^ERROR' | head -n 60
   grep -m 20 '^ERROR\|%Error\|Assertion' "$dir/run.log"

@@ -17,7 +17,7 @@ for build in $BUILDS; do
   mkdir -p "$out"
   echo "building tb_array ($build)"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --build-jobs 2 \
-      $define -Mdir "$out" --top-module tb_array \
+      $define ${ABX_VFLAGS:-} -Mdir "$out" --top-module tb_array \
       rtl/pkg/abx_cfg_pkg.sv rtl/pkg/abx_pkg.sv \
       rtl/array/abx_array_pkg.sv rtl/array/abx_array_cell.sv rtl/array/abx_array_chk.sv \
       rtl/array/abx_array_drain.sv rtl/array/abx_array.sv \
@@ -28,7 +28,8 @@ for build in $BUILDS; do
     continue
   fi
   echo "running tb_array ($build)"
-  "$out/Vtb_array" +verilator+seed+$SEED +verilator+rand+reset+2 | tee "$out/run.log"
+  "$out/Vtb_array" +verilator+seed+$SEED +verilator+rand+reset+2 \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/array_$build.dat"} | tee "$out/run.log"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$out/run.log" | tail -1)
   if [ -z "$line" ]; then
     echo "tb_array ($build) ended without a result"

@@ -41,7 +41,7 @@ for b in $builds; do
   echo "Building tb_csr ($b)"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define \
+      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
       --top-module tb_csr -Mdir "$dir/obj" -o sim -I"$here" \
       "${rtl[@]}" "$here/tb_csr.sv" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
@@ -51,7 +51,8 @@ for b in $builds; do
   fi
 
   echo "Running tb_csr ($b)"
-  timeout 1200 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 > "$dir/run.log" 2>&1
+  timeout 1200 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/csr_$b.dat"} > "$dir/run.log" 2>&1
   status=$?
   sed "s/^\(PASS\|FAIL\) /\1 $b /" "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))

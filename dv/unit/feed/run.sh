@@ -18,7 +18,7 @@ for build in $BUILDS; do
   mkdir -p "$out"
   echo "building tb_feed ($build)"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --build-jobs 2 \
-      $define -Mdir "$out" --top-module tb_feed \
+      $define ${ABX_VFLAGS:-} -Mdir "$out" --top-module tb_feed \
       rtl/pkg/abx_cfg_pkg.sv rtl/pkg/abx_pkg.sv rtl/lib/abx_secded_pkg.sv \
       rtl/lib/abx_secded_enc.sv rtl/lib/abx_secded_dec.sv \
       rtl/array/abx_array_pkg.sv rtl/array/abx_array_cell.sv rtl/array/abx_array_chk.sv \
@@ -34,7 +34,8 @@ for build in $BUILDS; do
     continue
   fi
   echo "running tb_feed ($build)"
-  "$out/Vtb_feed" +verilator+seed+$SEED +verilator+rand+reset+2 | tee "$out/run.log"
+  "$out/Vtb_feed" +verilator+seed+$SEED +verilator+rand+reset+2 \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/feed_$build.dat"} | tee "$out/run.log"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$out/run.log" | tail -1)
   if [ -z "$line" ]; then
     echo "tb_feed ($build) ended without a result"

@@ -46,7 +46,7 @@ for tb in tb_handshake tb_arb tb_secded tb_ram tb_pipe; do
   echo "Building $tb"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-      -j 2 --build-jobs 2 --top-module "$tb" -Mdir "$dir/obj" -o sim \
+      -j 2 --build-jobs 2 ${ABX_VFLAGS:-} --top-module "$tb" -Mdir "$dir/obj" -o sim \
       ${sources[$tb]} > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "FAIL $tb does not build"
@@ -55,7 +55,8 @@ for tb in tb_handshake tb_arb tb_secded tb_ram tb_pipe; do
   fi
 
   echo "Running $tb"
-  timeout 600 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 > "$dir/run.log" 2>&1
+  timeout 600 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/lib_$tb.dat"} > "$dir/run.log" 2>&1
   status=$?
   cat "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))

@@ -45,7 +45,7 @@ for b in $builds; do
   echo "Building tb_ras ($b)"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define \
+      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
       --top-module tb_ras -Mdir "$dir/obj" -o sim -I"$here" \
       "${rtl[@]}" "$here/tb_ras.sv" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
@@ -55,7 +55,8 @@ for b in $builds; do
   fi
 
   echo "Running tb_ras ($b)"
-  timeout 1200 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 > "$dir/run.log" 2>&1
+  timeout 1200 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/ras_$b.dat"} > "$dir/run.log" 2>&1
   status=$?
   sed "s/^\(PASS\|FAIL\) /\1 $b /" "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))

@@ -24,14 +24,14 @@ for build in $BUILDS; do
   echo "== rdma $build: building"
   dir=$OUT/$build
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-      -j 2 --build-jobs 2 $define -Idv/unit/rdma --top-module tb_rdma \
+      -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} -Idv/unit/rdma --top-module tb_rdma \
       --Mdir "$dir" -o tb_rdma $RTL $TB > "$dir.build.log" 2>&1; then
     echo "FAIL rdma $build: build failed, see $dir.build.log"
     failed=$((failed + 1))
     continue
   fi
   echo "== rdma $build: running"
-  "$dir/tb_rdma" > "$dir.run.log" 2>&1
+  "$dir/tb_rdma" ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/rdma_$build.dat"} > "$dir.run.log" 2>&1
   status=$?
   grep -E "^(TEST|PASS|FAIL|ERROR|  )|rdma testbench|%Error|Assertion" "$dir.run.log" \
     | head -120

@@ -51,7 +51,7 @@ for b in $builds; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wall -Wno-WIDTH -Wno-UNUSEDSIGNAL -Wno-BLKSEQ \
       -Wno-MULTIDRIVEN -Wno-UNUSEDPARAM \
-      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define \
+      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
       --top-module tb_ring -Mdir "$dir/obj" -o sim -I"$here" \
       "${rtl[@]}" "$here/tb_ring.sv" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
@@ -61,7 +61,8 @@ for b in $builds; do
   fi
 
   echo "Running tb_ring ($b)"
-  timeout 1200 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 > "$dir/run.log" 2>&1
+  timeout 1200 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 \
+    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/ring_$b.dat"} > "$dir/run.log" 2>&1
   status=$?
   sed "s/^\(PASS\|FAIL\) /\1 $b /" "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))

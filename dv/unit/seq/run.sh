@@ -25,13 +25,13 @@ tests=(
 
 passed=0
 failed=0
-for build in small server; do
+for build in ${BUILDS:-small server}; do
   define=""
   [ "$build" = small ] && define="+define+ABX_BUILD_SMALL"
   dir="$out/$build"
   echo "build: $build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 --build-jobs 2 \
-      $define --top-module tb_seq -Mdir "$dir" -o tb_seq "${sources[@]}" > "$dir.build.log" 2>&1; then
+      $define ${ABX_VFLAGS:-} --top-module tb_seq -Mdir "$dir" -o tb_seq "${sources[@]}" > "$dir.build.log" 2>&1; then
     echo "FAIL build $build (see $dir.build.log)"
     failed=$((failed + ${#tests[@]}))
     continue
@@ -40,7 +40,8 @@ for build in small server; do
     set -- $entry
     log="$dir/$1_$2.log"
     echo "run: $build $1 seed $2"
-    timeout 1200 "$dir/tb_seq" +test="$1" +seed="$2" > "$log" 2>&1
+    timeout 1200 "$dir/tb_seq" +test="$1" +seed="$2" \
+      ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/seq_${build}_$1_$2.dat"} > "$log" 2>&1
     if grep -q "^PASS tb_seq" "$log"; then
       passed=$((passed + 1))
       grep "^tb_seq: array\|^tb_seq: feeder\|inside its band\|^PASS" "$log"

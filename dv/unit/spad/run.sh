@@ -29,7 +29,7 @@ sources="$root/rtl/pkg/abx_cfg_pkg.sv $root/rtl/pkg/abx_pkg.sv
   $root/rtl/spad/abx_spad_scrub.sv $root/rtl/spad/abx_spad_event.sv
   $root/rtl/spad/abx_spad.sv $here/tb_spad.sv"
 
-for b in small edge server; do
+for b in ${BUILDS:-small edge server}; do
   case $b in
     small) define=+define+ABX_BUILD_SMALL ;;
     edge) define=+define+ABX_BUILD_EDGE ;;
@@ -40,7 +40,7 @@ for b in small edge server; do
   echo "Building tb_spad ($b)"
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique --timescale 1ns/1ps -j 2 --build-jobs 2 $define \
+      --x-assign unique --x-initial unique --timescale 1ns/1ps -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
       --top-module tb_spad -Mdir "$dir/obj" -o sim $sources > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "FAIL tb_spad ($b) does not build"
@@ -50,7 +50,7 @@ for b in small edge server; do
 
   echo "Running tb_spad ($b)"
   timeout 900 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 \
-    +cycles=$cycles > "$dir/run.log" 2>&1
+    +cycles=$cycles ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/spad_$b.dat"} > "$dir/run.log" 2>&1
   status=$?
   cat "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))

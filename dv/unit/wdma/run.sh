@@ -25,14 +25,14 @@ for build in $BUILDS; do
   echo "== wdma $build: building"
   dir=$OUT/$build
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-      -j 2 --build-jobs 2 $define -Idv/unit/wdma --top-module tb_wdma \
+      -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} -Idv/unit/wdma --top-module tb_wdma \
       --Mdir "$dir" -o tb_wdma $RTL $TB > "$dir.build.log" 2>&1; then
     echo "FAIL wdma $build: build failed, see $dir.build.log"
     failed=$((failed + 1))
     continue
   fi
   echo "== wdma $build: running"
-  "$dir/tb_wdma" > "$dir.run.log" 2>&1
+  "$dir/tb_wdma" ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/wdma_$build.dat"} > "$dir.run.log" 2>&1
   status=$?
   grep -E "^(TEST|PASS|FAIL|ERROR|  )|wdma testbench|%Error|Assertion" "$dir.run.log" | head -120
   summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir.run.log" | tail -1)
