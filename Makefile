@@ -46,6 +46,11 @@ long:
 perf:
 	@dv/regress.sh -g perf $(BUILD_DIR)/perf
 
+# Line, branch and cover-point coverage of the RTL on the small build
+.PHONY: coverage
+coverage:
+	@dv/cov/run.sh -j $(or $(COVERAGE_JOBS),2) $(BUILD_DIR)/coverage
+
 mutants:
 	@dv/mutants/run.sh -j $(or $(MUTANT_JOBS),2) -o $(BUILD_DIR)/mutants
 
