@@ -44,26 +44,25 @@ def repo_path(name, root):
     return str(path)
 
 
-# Lines of each `ifndef block that an exclusion names
+# Lines of each `ifdef, `ifndef or function block that a marker opens
 def region_lines(source, marker):
     lines = set()
     depth = 0
-    inside = False
     for number, text in enumerate(source.splitlines(), 1):
         stripped = text.strip()
-        if not inside:
+        if depth == 0:
             if stripped.startswith(marker):
-                inside = True
                 depth = 1
                 lines.add(number)
             continue
         lines.add(number)
-        if stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
+        if marker.startswith("function"):
+            if stripped.startswith("endfunction"):
+                depth = 0
+        elif stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
             depth += 1
         elif stripped.startswith("`endif"):
             depth -= 1
-            if depth == 0:
-                inside = False
     return lines
 
 
@@ -91,7 +90,7 @@ def excluded_lines(file, root, rules, cache):
     for index, rule in enumerate(rules):
         if not fnmatch.fnmatch(file, rule["pattern"]):
             continue
-        if rule["marker"].startswith("`ifndef") or rule["marker"].startswith("`ifdef"):
+        if rule["marker"].startswith(("`ifndef", "`ifdef", "function")):
             hit = region_lines(text, rule["marker"])
         else:
             hit = {n for n, line in enumerate(lines, 1) if rule["marker"] in line}

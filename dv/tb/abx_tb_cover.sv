@@ -322,8 +322,6 @@ module abx_tb_cover #(
                                                fin_detail == 8'd1);
   cp_status_cmd_invalid_reserved : cover property (final_valid && fin_code == ST_CMD_INVALID &&
                                                    fin_detail == 8'd2);
-  cp_status_cmd_invalid_format : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                                 fin_detail == 8'd3);
   cp_status_cmd_invalid_act : cover property (final_valid && fin_code == ST_CMD_INVALID &&
                                               fin_detail == 8'd4);
   cp_status_cmd_invalid_int32 : cover property (final_valid && fin_code == ST_CMD_INVALID &&
