@@ -120,8 +120,8 @@ verdict_of() {
   fi
 }
 
-# Apply one row to its copy: the exact old text on the row's line, or on the
-# one line that holds it if the line has moved
+# Apply one row to its copy: the exact old text on the row's line, or, if the
+# line has moved, on the line nearest to it that holds the text
 apply_row() {
   local dir=$1 file=$2 line=$3 old=$4 new=$5
   OLD=$old NEW=$new LINE=$line perl -e '
@@ -133,8 +133,15 @@ apply_row() {
     my $at = $ENV{LINE} - 1;
     if ($at > $#lines || $strip->($lines[$at]) ne $ENV{OLD}) {
       my @hits = grep { $strip->($lines[$_]) eq $ENV{OLD} } 0 .. $#lines;
-      if (@hits != 1) {
-        print @hits ? "old text on " . scalar(@hits) . " lines\n" : "line gone\n";
+      if (!@hits) {
+        print "line gone\n";
+        exit 1;
+      }
+
+      # Take the nearest copy of the text; a tie leaves the line unknown
+      @hits = sort { abs($a - $at) <=> abs($b - $at) } @hits;
+      if (@hits > 1 && abs($hits[0] - $at) == abs($hits[1] - $at)) {
+        print "old text on lines ", $hits[0] + 1, " and ", $hits[1] + 1, ", equally near\n";
         exit 1;
       }
       $at = $hits[0];
