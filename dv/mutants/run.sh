@@ -8,18 +8,20 @@ cd "$root"
 table=dv/mutants/mutants.tsv
 known_units="csr ras ring cmpl seq rdma wdma spad feed array acc post"
 parallel=1
-limit=900
+limit=1800
+baseline_run=1
 outdir=build/mutants
 ids=()
 
 usage() {
   cat <<'USAGE'
-usage: dv/mutants/run.sh [-j N] [-T SEC] [-i ID]... [-o DIR] [UNIT...]
+usage: dv/mutants/run.sh [-j N] [-T SEC] [-i ID]... [-o DIR] [-B] [UNIT...]
 
   -j N    mutants run at a time (default 1)
-  -T SEC  wall-clock limit of one test command (default 900)
+  -T SEC  wall-clock limit of one test command (default 1800)
   -i ID   run only this row (repeatable)
   -o DIR  build folder (default build/mutants)
+  -B      skip the unmutated runs, for a rerun right after they passed
   UNIT    run only the rows of these units (default every unit)
 
 Every row is applied to its own copy of the tree under the build folder, never
@@ -30,12 +32,13 @@ passed mutant is a killed one, or a survivor that the table waives.
 USAGE
 }
 
-while getopts "j:T:i:o:h" opt; do
+while getopts "j:T:i:o:Bh" opt; do
   case $opt in
     j) parallel=$OPTARG ;;
     T) limit=$OPTARG ;;
     i) ids+=("$OPTARG") ;;
     o) outdir=$OPTARG ;;
+    B) baseline_run=0 ;;
     h) usage; exit 0 ;;
     *) usage; exit 2 ;;
   esac
@@ -57,6 +60,14 @@ for unit in "${units[@]}"; do
 done
 mkdir -p "$outdir"
 outdir=$(cd "$outdir" && pwd)
+
+# Keep each build of the top-level testbench to two compile jobs
+export ABX_JOBS=${ABX_JOBS:-2}
+
+# Compile the testbenches without C++ optimisation, because the build and not
+# the simulation takes most of a mutant's time
+export CXXFLAGS=${MUTANT_CXXFLAGS:--O0}
+export ABX_UNIT_CFLAGS=$CXXFLAGS
 
 # Read the selected rows
 rows=()
@@ -98,9 +109,10 @@ run_test() {
   echo $? > "$dir.status"
 }
 
-# Sort a finished run into a verdict: PASS, FAIL, NO-BUILD, TIMEOUT or NO-VERDICT
+# Sort a finished run into a verdict: PASS, FAIL, NO-BUILD, TIMEOUT or NO-VERDICT.
+# A make target prints no count, so its exit status alone decides.
 verdict_of() {
-  local dir=$1 status summary
+  local dir=$1 command=$2 status summary
   status=$(cat "$dir.status")
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     echo "TIMEOUT"
@@ -110,6 +122,8 @@ verdict_of() {
     echo "TIMEOUT"
   elif [ "$status" -ne 0 ]; then
     echo "FAIL"
+  elif [ "${command%% *}" = make ]; then
+    echo "PASS"
   else
     summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$dir.log" | tail -n 1)
     if [ -n "$summary" ] && [ "${summary%% *}" -gt 0 ] && [ "${summary#*, }" = "0 failed" ]; then
@@ -160,7 +174,13 @@ commands=()
 while IFS= read -r command; do commands+=("$command"); done < <(
   printf '%s\n' "${rows[@]}" | cut -f9 | awk '!seen[$0]++')
 declare -A baseline=()
-echo "running ${#commands[@]} test commands unmutated"
+if [ $baseline_run -eq 0 ]; then
+  echo "skipping the unmutated runs of ${#commands[@]} test commands"
+  for command in "${commands[@]}"; do baseline[$command]=PASS; done
+  commands=()
+else
+  echo "running ${#commands[@]} test commands unmutated"
+fi
 running=0
 for index in "${!commands[@]}"; do
   dir=$outdir/base_$index
@@ -175,7 +195,7 @@ done
 wait
 for index in "${!commands[@]}"; do
   dir=$outdir/base_$index
-  baseline[${commands[$index]}]=$(verdict_of "$dir")
+  baseline[${commands[$index]}]=$(verdict_of "$dir" "${commands[$index]}")
   printf 'baseline %-10s %s (log %s.log)\n' "${baseline[${commands[$index]}]}" \
     "${commands[$index]}" "$dir"
 done
@@ -199,7 +219,7 @@ run_row() {
   start=$(date +%s)
   run_test "$dir" "$command"
   echo $(($(date +%s) - start)) > "$dir.seconds"
-  verdict_of "$dir" > "$dir.verdict"
+  verdict_of "$dir" "$command" > "$dir.verdict"
 }
 
 passed=0

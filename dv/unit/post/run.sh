@@ -47,7 +47,7 @@ for config in ${CONFIGS:-small edge server}; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define \
-      -CFLAGS "-O1 -I$root/dv/model" --top-module tb_post -Mdir "$dir/obj" -o sim \
+      -CFLAGS "${ABX_UNIT_CFLAGS:--O1} -I$root/dv/model" --top-module tb_post -Mdir "$dir/obj" -o sim \
       "${sources[@]}" "${csources[@]}" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "FAIL tb_post ($config) does not build"

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Tile sequencer unit tests on the small and server builds
+# Tile sequencer unit tests on the small and server builds, or on the builds
+# that BUILDS names; TESTS picks entries by test name
 set -u
 cd "$(dirname "$0")/../../.."
 out=${1:-build/seq}
@@ -22,10 +23,24 @@ tests=(
   "ordered 7" "stress 8" "vector 9" "vector 10" "retry 11" "mx_full 12" "perf_gemm 1"
   "perf_queue 1"
 )
+if [ -n "${TESTS:-}" ]; then
+  chosen=()
+  for entry in "${tests[@]}"; do
+    for name in $TESTS; do
+      [ "${entry%% *}" = "$name" ] && chosen+=("$entry")
+    done
+  done
+  if [ ${#chosen[@]} -eq 0 ]; then
+    echo "no test of tb_seq matches TESTS=$TESTS"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  tests=("${chosen[@]}")
+fi
 
 passed=0
 failed=0
-for build in small server; do
+for build in ${BUILDS:-small server}; do
   define=""
   [ "$build" = small ] && define="+define+ABX_BUILD_SMALL"
   dir="$out/$build"
