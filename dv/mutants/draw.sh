@@ -48,11 +48,12 @@ random_source() {
 }
 
 # Unit test that should catch a fault of one unit. The cmpl unit has no unit
-# testbench, so its rows run the top-level tests that cover the used ring.
+# testbench, so its rows run the random simulation of its formal harness, whose
+# assertions check every completion write.
 unit_test() {
   case $1 in
-    cmpl) echo "dv/run_tests.sh -T 600 -t top_ring_basic -t top_ring_multi_queue small" ;;
-    seq) echo "dv/unit/seq/run.sh" ;;
+    cmpl) echo "make fvsim-abx_fv_cmpl_queue" ;;
+    seq) echo "BUILDS=small dv/unit/seq/run.sh" ;;
     spad) echo "BUILDS=small dv/unit/spad/run.sh" ;;
     acc | post) echo "CONFIGS=small dv/unit/$1/run.sh" ;;
     *) echo "BUILDS=small dv/unit/$1/run.sh" ;;
