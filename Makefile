@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
-STA       ?= sta
+OPENROAD  ?= openroad
 SBY       ?= sby
 export TMPDIR ?= /tmp
 
@@ -59,7 +59,7 @@ synth:
 	@echo "synth: yosys $(BUILD)"
 	ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
 	@echo "synth: sta $(BUILD)"
-	ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta.tcl
+	ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(OPENROAD) -no_splash -exit syn/sta.tcl
 	python3 syn/report.py $(SYN_OUT)
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its

@@ -23,3 +23,15 @@ foreach name {fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128
 
 # Cells the platform keeps out of synthesis
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Cell views for the buffering step
+set lef_dir $platform_dir/lef
+set tech_lef $lef_dir/asap7_tech_1x_201209.lef
+set std_lefs [list $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef]
+set macro_lefs {}
+foreach lib $macro_libs {
+  lappend macro_lefs $lef_dir/[file rootname [file tail $lib]].lef
+}
+
+# Fanout limit for the buffer trees built before placement
+set max_fanout 16

@@ -6,6 +6,32 @@ import re
 import sys
 
 
+def check_votes(netlist):
+    """Count the flops of each voter module against three times its width."""
+    votes = 0
+    short = []
+    name = None
+    with open(netlist) as handle:
+        for line in handle:
+            match = re.match(r"module (\S*abx_feed_vote\S*)\s*\(", line)
+            if match:
+                name, width, flops = match.group(1), 1, 0
+                continue
+            if name is None:
+                continue
+            match = re.match(r"\s*output \[(\d+):0\] o_q;", line)
+            if match:
+                width = int(match.group(1)) + 1
+            if re.match(r"\s*DFF\w*ASAP7\w* ", line):
+                flops += 1
+            if line.startswith("endmodule"):
+                votes += 1
+                if flops != 3 * width:
+                    short.append((name, flops, width))
+                name = None
+    return votes, short
+
+
 def main():
     out = sys.argv[1]
     lines = []
@@ -67,6 +93,16 @@ def main():
             lines.append(f"failing: {unit} slack {slack} ps, {levels} levels, "
                          f"{failing} endpoints, {start} -> {end}")
             failed = True
+    # Every voted register keeps its three copies
+    votes, short = check_votes(f"{out}/abx_top.v")
+    lines.append(f"voted registers: {votes} modules, {len(short)} without three copies")
+    for name, flops, width in short:
+        lines.append(f"merged copies: {name} has {flops} flops for a {width}-bit register")
+        failed = True
+    if votes == 0:
+        lines.append("voted registers: none found in the netlist")
+        failed = True
+
     with open(f"{out}/table.md", "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))

@@ -64,6 +64,10 @@ foreach module $shared {
 }
 hierarchy -check -top abx_top
 
+# Mark the flops behind a register with the keep attribute, so that the
+# copies of a voted register are not merged into one
+setattr -set keep 1 w:* a:keep %i %ci1 t:\$*dff* %i
+
 # Coarse synthesis, RAMs to macros, fine synthesis
 puts "synth: coarse"
 # SAT-based sharing is left out, because it takes most of the run time.
