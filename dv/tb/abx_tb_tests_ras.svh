@@ -755,6 +755,7 @@ task automatic test_top_ras_random_stress();
   int unsigned posted = 0;
   int unsigned resets = 0;
   int unsigned ring_faults = 0;
+  int unsigned skipped = 0;
   abx_job returned[$];
   void'($value$plusargs("STEPS=%d", steps));
   build_env();
@@ -793,20 +794,28 @@ task automatic test_top_ras_random_stress();
           8 + $urandom % abx_cfg_pkg::K_STEP
       );
       int unsigned flavour = $urandom % 10;
+      int unsigned d_parts;
+      bit indirect;
       if (flavour == 2) job.cmd.ldd = job.cmd.n + BEAT_BYTES;
       if (flavour == 3) job.cmd.budget = 1 + $urandom % 3;
-      ring.build(job, 1 + $urandom % 2, $urandom % 2);
-      if (flavour < 2) begin
-        longint unsigned addr = job.cmd.a_addr + $urandom % (job.cmd.m * job.cmd.k);
-        u_mem.cfg.add_error(addr, addr, $urandom % 2 ? ABX_AXI_DECERR : ABX_AXI_SLVERR, 1, 0);
-      end
-      if (flavour == 2) begin
-        longint unsigned addr = job.d_row_addr($urandom % job.cmd.m) + $urandom % job.cmd.d_row_bytes();
-        u_mem.cfg.add_error(addr, addr, $urandom % 2 ? ABX_AXI_DECERR : ABX_AXI_SLVERR, 0, 1);
-      end
-      ring.post(job);
-      ring.notify();
-      posted++;
+      d_parts = 1 + $urandom % 2;
+      indirect = 1'($urandom % 2);
+
+      // Leave the job out while the queue's descriptor table has no room for its chain
+      if (ring.desc_free >= (indirect ? 1 : d_parts + 2)) begin
+        ring.build(job, d_parts, indirect);
+        if (flavour < 2) begin
+          longint unsigned addr = job.cmd.a_addr + $urandom % (job.cmd.m * job.cmd.k);
+          u_mem.cfg.add_error(addr, addr, $urandom % 2 ? ABX_AXI_DECERR : ABX_AXI_SLVERR, 1, 0);
+        end
+        if (flavour == 2) begin
+          longint unsigned addr = job.d_row_addr($urandom % job.cmd.m) + $urandom % job.cmd.d_row_bytes();
+          u_mem.cfg.add_error(addr, addr, $urandom % 2 ? ABX_AXI_DECERR : ABX_AXI_SLVERR, 0, 1);
+        end
+        ring.post(job);
+        ring.notify();
+        posted++;
+      end else skipped++;
     end else if (action < 72 && ring.posted != ring.completed) begin
       reset_and_collect(q, $sformatf("step %0d", step), returned, 200_000, ABX_ST_BUDGET);
       resetup(q, 8);
@@ -844,8 +853,8 @@ task automatic test_top_ras_random_stress();
   wait_block_idle("end of stress");
   foreach (returned[i]) codes[returned[i].status[0]]++;
   foreach (codes[c]) $display("[%0t] returned with code %h: %0d", $time, c, codes[c]);
-  $display("[%0t] %0d jobs posted, %0d returned, %0d queue resets, %0d used-ring faults", $time,
-           posted, returned.size(), resets, ring_faults);
+  $display("[%0t] %0d jobs posted, %0d returned, %0d queue resets, %0d used-ring faults, %0d jobs left out for a full descriptor table", $time,
+           posted, returned.size(), resets, ring_faults, skipped);
   abx_tb_report::check(returned.size() > posted / 2, "fewer than half the jobs returned");
   finish_rings(100_000);
 endtask
