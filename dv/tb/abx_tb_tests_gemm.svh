@@ -445,3 +445,65 @@ task automatic test_top_ordered_dependency();
   end
   finish_gemm(posted);
 endtask
+
+// D descriptors past the M rows and one holding more than 65,535 rows
+task automatic test_top_d_spare_descriptors();
+  int unsigned posted = 0;
+  build_env();
+  dut_memory();
+  u_mem.cfg.stress(5);
+  rings[0].setup(16);
+  for (int l = 0; l < 3; l++) begin
+    abx_job job = gemm_job($sformatf("d_spare_%0d", l), 5 + l, 4, 9 + 7 * l);
+    int unsigned rows[$];
+    case (l)
+      0: rows = '{job.cmd.m, 3};
+      1: rows = '{70_000};
+      default: rows = '{2, 70_000};
+    endcase
+    place_operands(job);
+    rings[0].build(job);
+
+    // Rows go to descriptors in chain order, so the later ones hold none of D
+    split_d(job, rows, 0);
+    rings[0].post_when_free(job);
+    rings[0].notify();
+    expect_model_code(job, ABX_ST_OK);
+    posted++;
+  end
+  finish_gemm(posted);
+endtask
+
+// Infinite scales meet columns whose raw sum is zero, in every post-processed output
+task automatic test_top_scale_inf_zero_column();
+  int unsigned outputs[3] = '{ABX_OUT_FP32, ABX_OUT_INT8, ABX_OUT_E4M3};
+  int unsigned posted = 0;
+  build_env();
+  dut_memory();
+  rings[0].setup(16);
+  foreach (outputs[o]) begin
+    abx_job job = gemm_job($sformatf("scale_inf_%0d", o), 6 + o, 9, 17 + o, ABX_IN_INT8,
+                           outputs[o]);
+    abx_cmd cmd = job.cmd;
+    cmd.scale_enable = 1;
+    cmd.bias_enable = o != 0;
+    make_vectors(cmd, 0);
+    place_operands(job);
+
+    // Columns 0 and 1 sum to zero under +inf and -inf, column 2 is finite under +inf
+    for (int unsigned k = 0; k < cmd.k; k++) begin
+      put_b(cmd, k, 0, 8'h00);
+      put_b(cmd, k, 1, 8'h00);
+      put_b(cmd, k, 2, 8'h01);
+    end
+    u_mem.store.write32(cmd.scale_addr + 0, FP32_POS_INF);
+    u_mem.store.write32(cmd.scale_addr + 4, FP32_NEG_INF);
+    u_mem.store.write32(cmd.scale_addr + 8, FP32_POS_INF);
+    rings[0].build(job);
+    rings[0].post_when_free(job);
+    rings[0].notify();
+    expect_model_code(job, ABX_ST_OK);
+    posted++;
+  end
+  finish_gemm(posted);
+endtask

@@ -138,3 +138,105 @@ task automatic test_top_perf_queue_gap();
                        "two queued jobs took %0d cycles more than one, over %0d + %0d", extra,
                        mac_cycles, PERF_GAP_CYCLES));
 endtask
+
+// Run one job alone on queue 0 from an idle block and return its span
+task automatic rate_span(abx_job job, output longint unsigned span);
+  wait_block_idle($sformatf("before %s", job.name));
+  perf_arm();
+  rings[0].post(job);
+  rings[0].notify(1);
+  rings[0].drain(4_000_000, 16);
+  span = perf_span(job.name);
+endtask
+
+// Products per array cycle of one input format in each orientation of A and B.
+// Two jobs of two K steps differ only in the length of their second step, so
+// the first load, the step change, post-processing and the store cancel out and
+// the extra span is array time. Each pass of the shorter step must still take
+// at least 32 cycles at the figure, or it is padded and the rate not measured.
+task automatic rate_test(int unsigned in_format);
+  string format = format_name(in_format);
+  bit four_bit = in_format == ABX_IN_INT4 || in_format == ABX_IN_MXFP4;
+  int unsigned size_m = abx_cfg_pkg::SUPER_M / 2;
+  int unsigned size_n = abx_cfg_pkg::SUPER_N / 2;
+  int unsigned k_values[2] = '{abx_cfg_pkg::K_STEP + abx_cfg_pkg::K_STEP / 2,
+                               2 * abx_cfg_pkg::K_STEP};
+  int unsigned out_format = in_format == ABX_IN_INT8 || in_format == ABX_IN_INT4 ?
+      ABX_OUT_INT32 : ABX_OUT_FP32;
+  bit [31:0] build0;
+  real figure;
+  int unsigned posted = 0;
+  int unsigned slow = 0;
+  void'($value$plusargs("RATE_K0=%d", k_values[0]));
+  void'($value$plusargs("RATE_K1=%d", k_values[1]));
+  if (!format_supported(in_format)) begin
+    abx_tb_report::error($sformatf("test needs a build with %s", format));
+    return;
+  end
+  if (k_values[1] <= k_values[0] || (k_values[1] - k_values[0]) / (four_bit ? 2 : 1) < 32) begin
+    abx_tb_report::error($sformatf("the K step of the %s build is too short to measure %s",
+                                   BUILD_NAME, format));
+    return;
+  end
+  void'($value$plusargs("RATE_M=%d", size_m));
+  void'($value$plusargs("RATE_N=%d", size_n));
+  build_env();
+  dut_memory();
+  u_mem.cfg.set_fixed_latency(PERF_READ_LATENCY);
+  u_mem.cfg.set_backpressure(0);
+  rings[0].setup(16);
+  rings[0].verbose = 0;
+  wait_spad_ready();
+
+  // Take the array size from BUILD0, four-bit formats doubling it
+  axil.read32(16'(ABX_BUILD0), build0);
+  figure = real'(build0[7:0]) * real'(build0[15:8]) * (four_bit ? 2.0 : 1.0);
+  $display("[%0t] %s rate on %0d x %0d jobs, K %0d and %0d, figure %0.0f products a cycle",
+           $time, format, size_m, size_n, k_values[0], k_values[1], figure);
+
+  for (int t = 0; t < 4; t++) begin
+    string orientation = $sformatf("A%s B%s", t[0] ? "t" : "n", t[1] ? "t" : "n");
+    longint unsigned span[2];
+    longint unsigned extra;
+    real rate;
+    foreach (k_values[i]) begin
+      abx_job job = gemm_job($sformatf("rate_%s_t%0d_k%0d", format, t, k_values[i]), size_m,
+                             size_n, k_values[i], in_format, out_format);
+      job.cmd.a_transposed = t[0];
+      job.cmd.b_transposed = t[1];
+      place_operands(job, 0, 0);
+      rings[0].build(job);
+      rate_span(job, span[i]);
+      posted++;
+    end
+
+    // Compare the products of the extra K over their cycles with the figure
+    extra = span[1] > span[0] ? span[1] - span[0] : 0;
+    rate = extra == 0 ? 0.0 :
+        real'(size_m) * real'(size_n) * real'(k_values[1] - k_values[0]) / real'(extra);
+    $display("[%0t] perf: %s %s spans %0d and %0d cycles, %0.1f products a cycle, figure %0.0f",
+             $time, format, orientation, span[0], span[1], rate, figure);
+    if (rate < figure) slow++;
+    abx_tb_report::check(rate >= figure, $sformatf(
+                         "%s %s runs %0.1f products a cycle, below the figure of %0.0f", format,
+                         orientation, rate, figure));
+  end
+  $display("[%0t] %0d of 4 orientations below the figure", $time, slow);
+  finish_gemm(posted);
+endtask
+
+task automatic test_top_rate_int8();
+  rate_test(ABX_IN_INT8);
+endtask
+
+task automatic test_top_rate_int4();
+  rate_test(ABX_IN_INT4);
+endtask
+
+task automatic test_top_rate_e4m3();
+  rate_test(ABX_IN_E4M3);
+endtask
+
+task automatic test_top_rate_mxfp4();
+  rate_test(ABX_IN_MXFP4);
+endtask

@@ -1552,3 +1552,260 @@ task automatic test_top_queue_reset_first_access();
   end
   finish_rings(200_000);
 endtask
+
+// Wait up to a number of cycles for a queue's interrupt line to reach a level
+task automatic wait_irq_level(int unsigned q, bit level, longint unsigned timeout,
+                              output bit reached);
+  longint unsigned start = cycle;
+  reached = 0;
+  while (cycle - start <= timeout) begin
+    if (irq[q] == level) begin
+      reached = 1;
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// A queue error alone raises the interrupt, and only an ERROR acknowledgement lowers it
+task automatic test_top_irq_on_queue_error();
+  bit [31:0] value;
+  bit reached;
+  log_entry_t entries[$];
+  int unsigned pending;
+  bit error;
+  bit expired;
+  bit line;
+  build_env();
+  dut_memory();
+  rings[0].setup(8);
+  rings[1].setup(8);
+  qwrite(0, ABX_Q_IRQ_CTRL, ABX_Q_IRQ_CTRL_ENABLE);
+  qwrite(0, ABX_Q_IRQ_TIMER, 0);
+  qwrite(1, ABX_Q_IRQ_CTRL, 0);
+  wait_cycles(200);
+  abx_tb_report::check(irq == '0, $sformatf("interrupt lines %b before any event", irq));
+
+  // Make avail.idx of queues 0 and 1 run ahead by more than the queue size
+  for (int q = 0; q < 2; q++) begin
+    u_mem.store.write16(rings[q].geom.avail_idx_addr(), 16'(rings[q].geom.size + 1));
+    qwrite(q, ABX_Q_DOORBELL, 1);
+  end
+
+  // Queue 0 raises its line within 8 cycles of showing needs-reset
+  wait_qstatus(0, 32'(ABX_Q_STATUS_NEEDS_RESET), 32'(ABX_Q_STATUS_NEEDS_RESET), "needs-reset",
+               value, 100_000);
+  wait_irq_level(0, 1, 8, reached);
+  abx_tb_report::check(reached, $sformatf(
+                       "queue 0 shows needs-reset at cycle %0d but o_irq[0] is low 8 cycles later",
+                       cycle));
+  $display("[%0t] queue 0 in needs-reset, STATUS %h, o_irq %b", $time, value, irq);
+  abx_tb_report::check(value[15:8] == ABX_LOG_RING_CORRUPT, $sformatf(
+                       "LAST_ERROR %h after a corrupt avail.idx", value[15:8]));
+  irq_status(0, pending, error, expired, line);
+  abx_tb_report::check(error && line && !expired && pending == 0, $sformatf(
+                       "queue 0 IRQ_STATUS pending %0d error %0d expired %0d irq %0d", pending,
+                       error, expired, line));
+
+  // Queue 1 has the same error with its interrupt disabled
+  wait_qstatus(1, 32'(ABX_Q_STATUS_NEEDS_RESET), 32'(ABX_Q_STATUS_NEEDS_RESET), "needs-reset",
+               value, 100_000);
+  irq_status(1, pending, error, expired, line);
+  abx_tb_report::check(error && !line && !irq[1], $sformatf(
+                       "queue 1 with interrupts off: IRQ_STATUS error %0d irq %0d, o_irq %0d",
+                       error, line, irq[1]));
+
+  // The line holds through a count acknowledgement and a queue reset
+  for (int i = 0; i < 500; i++) begin
+    @(posedge clk);
+    if (!irq[0]) begin
+      abx_tb_report::error($sformatf("o_irq[0] fell at cycle %0d without an acknowledgement",
+                                     cycle));
+      break;
+    end
+  end
+  qwrite(0, ABX_Q_IRQ_ACK, 32'hFFFF);
+  wait_cycles(16);
+  irq_status(0, pending, error, expired, line);
+  abx_tb_report::check(irq[0] && error, $sformatf(
+                       "a COUNT acknowledgement lowered the error interrupt (error %0d, o_irq %0d)",
+                       error, irq[0]));
+  qwrite(0, ABX_Q_CTRL, ABX_Q_CTRL_RESET);
+  wait_qstatus(0, 32'h3F, 32'(ABX_Q_STATUS_RESET_DONE), "reset done", value, 100_000);
+  irq_status(0, pending, error, expired, line);
+  abx_tb_report::check(irq[0] && error, $sformatf(
+                       "the queue reset changed the interrupt (error %0d, o_irq %0d)", error,
+                       irq[0]));
+
+  // An ERROR acknowledgement lowers the line within 8 cycles
+  qwrite(0, ABX_Q_IRQ_ACK, ABX_Q_IRQ_ACK_ERROR);
+  wait_irq_level(0, 0, 8, reached);
+  abx_tb_report::check(reached, "o_irq[0] still high 8 cycles after the ERROR acknowledgement");
+  irq_status(0, pending, error, expired, line);
+  abx_tb_report::check(!error && !line, $sformatf(
+                       "after the ERROR acknowledgement: error %0d irq %0d", error, line));
+
+  // Enabling queue 1's interrupt shows the error it already holds
+  qwrite(1, ABX_Q_IRQ_CTRL, ABX_Q_IRQ_CTRL_ENABLE);
+  wait_irq_level(1, 1, 8, reached);
+  abx_tb_report::check(reached, "o_irq[1] low 8 cycles after enabling it with ERROR set");
+  qwrite(1, ABX_Q_IRQ_CTRL, 0);
+  wait_irq_level(1, 0, 8, reached);
+  abx_tb_report::check(reached, "o_irq[1] high 8 cycles after disabling it");
+  qwrite(1, ABX_Q_IRQ_ACK, ABX_Q_IRQ_ACK_ERROR);
+  qwrite(1, ABX_Q_CTRL, ABX_Q_CTRL_RESET);
+  wait_qstatus(1, 32'h3F, 32'(ABX_Q_STATUS_RESET_DONE), "reset done", value, 100_000);
+
+  // One RING_CORRUPT entry per queue
+  read_error_log(entries);
+  for (int q = 0; q < 2; q++) begin
+    int index = find_log(entries, ABX_LOG_RING_CORRUPT, q);
+    if (index < 0)
+      abx_tb_report::error($sformatf("no RING_CORRUPT entry of queue %0d, log holds%s", q,
+                                     log_text(entries)));
+    else
+      abx_tb_report::check(entries[index].head == 16'(rings[q].geom.size + 1) &&
+                           entries[index].addr == rings[q].geom.avail_idx_addr(), $sformatf(
+                           "queue %0d RING_CORRUPT head %0d address %h", q, entries[index].head,
+                           entries[index].addr));
+  end
+
+  // Both queues work again on fresh rings
+  for (int q = 0; q < 2; q++) begin
+    resetup(q, 8);
+    post_and_ring(q, gemm_job($sformatf("after_error_q%0d", q), 9, 11, 13));
+  end
+  finish_rings(300_000);
+endtask
+
+// Second register write and read presented before the first one's response
+task automatic test_top_axil_back_to_back();
+  bit [15:0] addr[2] = '{qaddr(0, ABX_Q_IRQ_TIMER), qaddr(1, ABX_Q_IRQ_TIMER)};
+  bit [31:0] data[2] = '{32'h0000_1234, 32'h0005_6789};
+  bit [31:0] value;
+  bit aw_done;
+  bit w_done;
+  int unsigned early = 0;
+  int unsigned waited;
+  build_env();
+  dut_memory();
+  axil.lock();
+
+  // Send the first write and keep its response waiting
+  @(posedge clk);
+  axil_bus.bready  <= 1'b0;
+  axil_bus.rready  <= 1'b0;
+  axil_bus.awvalid <= 1'b1;
+  axil_bus.awaddr  <= addr[0];
+  axil_bus.wvalid  <= 1'b1;
+  axil_bus.wdata   <= data[0];
+  axil_bus.wstrb   <= 4'hF;
+  aw_done = 0;
+  w_done = 0;
+  waited = 0;
+  while (!(aw_done && w_done) && waited < 100) begin
+    @(posedge clk);
+    waited++;
+    if (axil_bus.awvalid && axil_bus.awready) begin
+      aw_done = 1;
+      axil_bus.awvalid <= 1'b0;
+    end
+    if (axil_bus.wvalid && axil_bus.wready) begin
+      w_done = 1;
+      axil_bus.wvalid <= 1'b0;
+    end
+  end
+  abx_tb_report::check(aw_done && w_done, "the first register write was not taken");
+
+  // Present the second write while the first response waits
+  @(posedge clk);
+  axil_bus.awvalid <= 1'b1;
+  axil_bus.awaddr  <= addr[1];
+  axil_bus.wvalid  <= 1'b1;
+  axil_bus.wdata   <= data[1];
+  aw_done = 0;
+  w_done = 0;
+  repeat (24) begin
+    @(posedge clk);
+    if (axil_bus.awvalid && axil_bus.awready || axil_bus.wvalid && axil_bus.wready) early++;
+  end
+  abx_tb_report::check(early == 0, $sformatf(
+                       "the second write was taken in %0d cycles before the first response", early));
+  abx_tb_report::check(axil_bus.bvalid, "the first write response is not offered");
+
+  // Take the first response, then the second write goes through
+  axil_bus.bready <= 1'b1;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+    if (axil_bus.awvalid && axil_bus.awready) begin
+      aw_done = 1;
+      axil_bus.awvalid <= 1'b0;
+    end
+    if (axil_bus.wvalid && axil_bus.wready) begin
+      w_done = 1;
+      axil_bus.wvalid <= 1'b0;
+    end
+  end while (!(axil_bus.bvalid && axil_bus.bready) && waited < 100);
+  abx_tb_report::check(axil_bus.bresp == ABX_AXI_OKAY, "first write answered with an error");
+  axil_bus.bready <= 1'b0;
+  waited = 0;
+  while (!(aw_done && w_done) && waited < 100) begin
+    @(posedge clk);
+    waited++;
+    if (axil_bus.awvalid && axil_bus.awready) begin
+      aw_done = 1;
+      axil_bus.awvalid <= 1'b0;
+    end
+    if (axil_bus.wvalid && axil_bus.wready) begin
+      w_done = 1;
+      axil_bus.wvalid <= 1'b0;
+    end
+  end
+  abx_tb_report::check(aw_done && w_done, "the second write was not taken after the first response");
+  axil_bus.bready <= 1'b1;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(axil_bus.bvalid && axil_bus.bready) && waited < 100);
+  abx_tb_report::check(waited < 100 && axil_bus.bresp == ABX_AXI_OKAY,
+                       "no OKAY response to the second write");
+  axil_bus.bready <= 1'b0;
+
+  // Send the first read and keep its data waiting, then present the second
+  @(posedge clk);
+  axil_bus.arvalid <= 1'b1;
+  axil_bus.araddr  <= addr[0];
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(axil_bus.arvalid && axil_bus.arready) && waited < 100);
+  axil_bus.araddr <= addr[1];
+  early = 0;
+  repeat (24) begin
+    @(posedge clk);
+    if (axil_bus.arvalid && axil_bus.arready) early++;
+  end
+  abx_tb_report::check(early == 0, $sformatf(
+                       "the second read was taken in %0d cycles before the first data", early));
+  for (int r = 0; r < 2; r++) begin
+    axil_bus.rready <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (axil_bus.arvalid && axil_bus.arready) axil_bus.arvalid <= 1'b0;
+    end while (!(axil_bus.rvalid && axil_bus.rready) && waited < 100);
+    value = axil_bus.rdata;
+    axil_bus.rready <= 1'b0;
+    abx_tb_report::check(waited < 100 && value == data[r], $sformatf(
+                         "read %0d of the pair returned %h, expected %h", r, value, data[r]));
+    @(posedge clk);
+  end
+  axil_bus.arvalid <= 1'b0;
+  axil.busy = 0;
+  finish_rings(10_000);
+endtask

@@ -870,3 +870,28 @@ task automatic test_top_error_log();
   end
   finish_rings(100_000);
 endtask
+
+// Completions batched across the end of a used ring of four slots
+task automatic test_top_used_batch_wrap();
+  build_env();
+  dut_memory();
+  rings[0].setup(4);
+
+  // Put used.idx at 2, then slow the write responses so that completions gather
+  for (int i = 0; i < 2; i++) post_and_ring(0, gemm_job($sformatf("warm_%0d", i), 4, 5, 6));
+  rings[0].drain(200_000);
+  u_mem.cfg.write_latency_min = 400;
+  u_mem.cfg.write_latency_max = 700;
+  for (int round = 0; round < 3; round++) begin
+    // Indirect chains, so that four jobs fit the four-entry descriptor table
+    for (int i = 0; i < 4; i++) begin
+      abx_job job = gemm_job($sformatf("batch_%0d_%0d", round, i), 3 + i, 4 + round, 5 + 2 * i);
+      rings[0].build(job, 1, 1);
+      rings[0].post(job);
+    end
+    rings[0].notify(1);
+    rings[0].drain(400_000);
+  end
+  $display("[%0t] %0d jobs returned on a ring of four slots", $time, rings[0].completed);
+  finish_rings(300_000);
+endtask

@@ -451,6 +451,10 @@ module abx_tb_top;
   `ABX_TB_TEST(top_perf_gemm_tn)
   `ABX_TB_TEST(top_perf_gemm_tt)
   `ABX_TB_TEST(top_perf_queue_gap)
+  `ABX_TB_TEST(top_rate_int8)
+  `ABX_TB_TEST(top_rate_int4)
+  `ABX_TB_TEST(top_rate_e4m3)
+  `ABX_TB_TEST(top_rate_mxfp4)
   `ABX_TB_TEST(top_fmt_random)
   `ABX_TB_TEST(top_fmt_mix)
   `ABX_TB_TEST(top_fp_e4m3_saturation)
@@ -474,6 +478,11 @@ module abx_tb_top;
   `ABX_TB_TEST(top_spad_single_bit)
   `ABX_TB_TEST(top_spad_double_bit)
   `ABX_TB_TEST(top_spad_retry_poison)
+  `ABX_TB_TEST(top_irq_on_queue_error)
+  `ABX_TB_TEST(top_d_spare_descriptors)
+  `ABX_TB_TEST(top_scale_inf_zero_column)
+  `ABX_TB_TEST(top_used_batch_wrap)
+  `ABX_TB_TEST(top_axil_back_to_back)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
