@@ -86,6 +86,9 @@ module abx_seq
   logic     [     HALVES-1:0] half_ready;
   logic     [     HALVES-1:0] half_open;
   logic     [     HALVES-1:0] half_retire;
+  logic     [     HALVES-1:0] half_dead_r;
+  logic     [     HALVES-1:0] half_stop;
+  logic     [     HALVES-1:0] half_spent;
 
   // Vector halves
   logic     [     HALVES-1:0] vec_busy_r;
@@ -97,6 +100,8 @@ module abx_seq
   logic     [     HALVES-1:0] vec_loaded;
   logic     [     HALVES-1:0] vec_used;
   logic     [     HALVES-1:0] vec_retire;
+  logic     [     HALVES-1:0] vec_dead_r;
+  logic     [     HALVES-1:0] vec_spent;
 
   // Pass issue
   logic                       issue_half;
@@ -184,6 +189,7 @@ module abx_seq
       .i_step            (half_step_r),
       .i_half_open       (half_open),
       .i_half_ready      (half_ready),
+      .i_half_stop       (half_stop),
       .o_cur_half        (issue_half),
       .o_issue_done_valid(issue_done_valid),
       .o_issue_done_half (issue_done_half),
@@ -228,6 +234,31 @@ module abx_seq
       half_retire[half] = half_busy_r[half] && half_ld_all_r[half] &&
           (half_ld_out_r[half] == '0) && half_issued_r[half] && (half_cnt_r[half] == '0);
       half_free[half] = !half_busy_r[half];
+      half_stop[half] = half_dead_r[half] || halt[half_step_r[half].ctx];
+      half_spent[half] = half_dead_r[half] && half_ld_all_r[half] && (half_ld_out_r[half] == '0);
+    end
+  end
+
+  // Mark the halves of a stopped job dead. A dead half no longer names its context, which can
+  // then be released and reused while the half waits for the issue pointer to pass it, because
+  // halves must be issued in the order they were claimed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_dead_r <= '0;
+      vec_dead_r  <= '0;
+    end else begin
+      for (int half = 0; half < HALVES; half++) begin
+        if ((claim_valid && claim_half == half[0]) || half_retire[half]) begin
+          half_dead_r[half] <= 1'b0;
+        end else if (half_busy_r[half] && halt[half_step_r[half].ctx]) begin
+          half_dead_r[half] <= 1'b1;
+        end
+        if ((claim_valid && claim_vec && claim_step.vec_idx == half[0]) || vec_retire[half]) begin
+          vec_dead_r[half] <= 1'b0;
+        end else if (vec_busy_r[half] && halt[vec_ctx_r[half]]) begin
+          vec_dead_r[half] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -299,6 +330,7 @@ module abx_seq
       vec_loaded[vec] = vec_busy_r[vec] && (vec_ld_out_r[vec] == '0);
       vec_retire[vec] = vec_loaded[vec] && !vec_hold_r[vec] && !vec_used[vec] && !vec_post_r[vec];
       vec_free[vec]   = !vec_busy_r[vec];
+      vec_spent[vec]  = vec_dead_r[vec] && (vec_ld_out_r[vec] == '0);
     end
   end
 
@@ -416,13 +448,13 @@ module abx_seq
       end
     end
     for (int half = 0; half < HALVES; half++) begin
-      if (half_busy_r[half]) begin
+      if (half_busy_r[half] && !half_spent[half]) begin
         buffers_held[half_step_r[half].ctx] = 1'b1;
         if (half_ld_out_r[half] != '0) begin
           loads_active[half_step_r[half].ctx] = 1'b1;
         end
       end
-      if (vec_busy_r[half]) begin
+      if (vec_busy_r[half] && !vec_spent[half]) begin
         buffers_held[vec_ctx_r[half]] = 1'b1;
         if (vec_ld_out_r[half] != '0) begin
           loads_active[vec_ctx_r[half]] = 1'b1;
@@ -435,7 +467,8 @@ module abx_seq
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       issue_ahead[ctx] = ((pass_ctx_busy & ~(NUM_CTX'(1) << ctx)) != '0) ||
-          (half_open[issue_half] && half_step_r[issue_half].ctx != ctx_t'(ctx));
+          (half_open[issue_half] && !half_stop[issue_half] &&
+           half_step_r[issue_half].ctx != ctx_t'(ctx));
     end
   end
 
@@ -516,8 +549,15 @@ module abx_seq
     )) != '0);
   end
 
-  // A pass reads only a loaded half
+  // A pass reads only a loaded half, never one of a stopped job
   assert property (pass_commit_valid |-> half_ready[pass_commit_half]);
+  assert property (pass_commit_valid |-> !half_dead_r[pass_commit_half]);
+
+  // Only busy halves are dead
+  for (genvar half = 0; half < HALVES; half++) begin : g_dead_check
+    assert property (half_dead_r[half] |-> half_busy_r[half]);
+    assert property (vec_dead_r[half] |-> vec_busy_r[half]);
+  end
 
   // Post-processing releases only a vector half it was given
   assert property (i_vec_release_valid |-> vec_busy_r[i_vec_release_half] &&

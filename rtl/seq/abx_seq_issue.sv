@@ -10,6 +10,7 @@ module abx_seq_issue
     input  step_t    [   HALVES-1:0] i_step,
     input  logic     [   HALVES-1:0] i_half_open,
     input  logic     [   HALVES-1:0] i_half_ready,
+    input  logic     [   HALVES-1:0] i_half_stop,
     output logic                     o_cur_half,
     output logic                     o_issue_done_valid,
     output logic                     o_issue_done_half,
@@ -39,7 +40,6 @@ module abx_seq_issue
   logic                     half_r;
   logic     [     TM_W-1:0] tm_r;
   logic     [     TN_W-1:0] tn_r;
-  ctx_t                     step_ctx;
   logic     [     TM_W-1:0] tm_last;
   logic     [     TN_W-1:0] tn_last;
   logic     [   TILE_W-1:0] tile;
@@ -142,11 +142,10 @@ module abx_seq_issue
   endfunction
 
   // Next tile of the current half
-  assign step_ctx = i_step[half_r].ctx;
   assign tm_last = i_step[half_r].tm_last;
   assign tn_last = i_step[half_r].tn_last;
   assign tile = {tm_r, tn_r};
-  assign half_abort = i_half_open[half_r] && i_ctx_abort[step_ctx];
+  assign half_abort = i_half_open[half_r] && i_half_stop[half_r];
   assign half_end = (tm_r == tm_last) && (tn_r == tn_last);
   assign id_free = !ent_valid_r[id_next_r];
 
@@ -186,7 +185,7 @@ module abx_seq_issue
   assign retry_go = retry_any && !retry_abort && out_free && retry_id_free;
   assign retry_drop = retry_any && retry_abort;
   assign normal_go = !retry_any && out_free && id_free && i_half_open[half_r] &&
-      i_half_ready[half_r] && !i_ctx_abort[step_ctx] && !tile_busy_r[tile] && !band_hold;
+      i_half_ready[half_r] && !i_half_stop[half_r] && !tile_busy_r[tile] && !band_hold;
   assign commit = retry_go || normal_go;
 
   assign gen_half = retry_any ? ent_half_r[retry_id] : half_r;
