@@ -62,6 +62,7 @@ if [ $report_only -eq 0 ]; then
   # Run the unit testbenches one at a time, each compiling with its own jobs. Their
   # runs are short, so unoptimized C++ saves more build time than it costs.
   export ABX_VFLAGS="$ABX_VFLAGS -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
+  export ABX_UNIT_CFLAGS=-O0
   for unit in "${units[@]}"; do
     echo "coverage: unit $unit"
     dv/unit/$unit/run.sh "$out/unit/$unit" > "$out/unit_$unit.log" 2>&1
