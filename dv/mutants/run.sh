@@ -64,10 +64,13 @@ outdir=$(cd "$outdir" && pwd)
 # Keep each build of the top-level testbench to two compile jobs
 export ABX_JOBS=${ABX_JOBS:-2}
 
-# Compile the testbenches without C++ optimisation, because the build and not
-# the simulation takes most of a mutant's time
-export CXXFLAGS=${MUTANT_CXXFLAGS:--O0}
-export ABX_UNIT_CFLAGS=$CXXFLAGS
+# Set the C++ optimisation of every testbench build, for example -O0 for rows
+# whose test is short. Keep it when a mutant can hang, because only the
+# testbench's cycle watchdog turns a hang into a kill.
+if [ -n "${MUTANT_CXXFLAGS:-}" ]; then
+  export CXXFLAGS=$MUTANT_CXXFLAGS
+  export ABX_UNIT_CFLAGS=$MUTANT_CXXFLAGS
+fi
 
 # Read the selected rows
 rows=()
