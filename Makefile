@@ -5,7 +5,7 @@ BUILD_DIR ?= build
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
-STA       ?= sta
+OPENROAD  ?= openroad
 SBY       ?= sby
 export TMPDIR ?= /tmp
 
@@ -46,6 +46,11 @@ long:
 perf:
 	@dv/regress.sh -g perf $(BUILD_DIR)/perf
 
+# Line, branch and cover-point coverage of the RTL on the small build
+.PHONY: coverage
+coverage:
+	@dv/cov/run.sh -j $(or $(COVERAGE_JOBS),2) $(BUILD_DIR)/coverage
+
 mutants:
 	@dv/mutants/run.sh -j $(or $(MUTANT_JOBS),2) -o $(BUILD_DIR)/mutants
 
@@ -59,7 +64,7 @@ synth:
 	@echo "synth: yosys $(BUILD)"
 	ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
 	@echo "synth: sta $(BUILD)"
-	ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta.tcl
+	ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(OPENROAD) -no_splash -exit syn/sta.tcl
 	python3 syn/report.py $(SYN_OUT)
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
