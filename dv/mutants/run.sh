@@ -10,18 +10,20 @@ known_units="csr ras ring cmpl seq rdma wdma spad feed array acc post"
 parallel=1
 limit=1800
 baseline_run=1
+check_only=0
 outdir=build/mutants
 ids=()
 
 usage() {
   cat <<'USAGE'
-usage: dv/mutants/run.sh [-j N] [-T SEC] [-i ID]... [-o DIR] [-B] [UNIT...]
+usage: dv/mutants/run.sh [-j N] [-T SEC] [-i ID]... [-o DIR] [-B] [-c] [UNIT...]
 
   -j N    mutants run at a time (default 1)
   -T SEC  wall-clock limit of one test command (default 1800)
   -i ID   run only this row (repeatable)
   -o DIR  build folder (default build/mutants)
   -B      skip the unmutated runs, for a rerun right after they passed
+  -c      only check that every row's line is found in the tree
   UNIT    run only the rows of these units (default every unit)
 
 Every row is applied to its own copy of the tree under the build folder, never
@@ -32,13 +34,14 @@ passed mutant is a killed one, or a survivor that the table waives.
 USAGE
 }
 
-while getopts "j:T:i:o:Bh" opt; do
+while getopts "j:T:i:o:Bch" opt; do
   case $opt in
     j) parallel=$OPTARG ;;
     T) limit=$OPTARG ;;
     i) ids+=("$OPTARG") ;;
     o) outdir=$OPTARG ;;
     B) baseline_run=0 ;;
+    c) check_only=1 ;;
     h) usage; exit 0 ;;
     *) usage; exit 2 ;;
   esac
@@ -171,6 +174,29 @@ apply_row() {
     close($out);
   ' "$dir/$file"
 }
+
+# Find every row's line, on a scratch copy of its file, and run nothing
+if [ $check_only -eq 1 ]; then
+  passed=0
+  failed=0
+  for row in "${rows[@]}"; do
+    IFS=$'\t' read -r id _ file line _ _ old new _ _ <<< "$row"
+    scratch=$outdir/check/$id
+    rm -rf "$scratch"
+    mkdir -p "$scratch/$(dirname "$file")"
+    cp "$file" "$scratch/$file" 2> /dev/null
+    if note=$(apply_row "$scratch" "$file" "$line" "$old" "$new"); then
+      passed=$((passed + 1))
+      echo "$id $file:$line found${note:+, $note}"
+    else
+      failed=$((failed + 1))
+      echo "$id $file:$line $note"
+    fi
+  done
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
 
 # Baseline: every test command of the selection runs unmutated
 commands=()
