@@ -1,50 +1,13 @@
 #!/usr/bin/env bash
-# Write engine unit tests on the server, edge and small builds
+# Write engine unit testbench
 set -u
 cd "$(dirname "$0")/../../.."
-ROOT=$(pwd)
-OUT=${1:-$ROOT/build/dma/wdma}
-BUILDS=${BUILDS:-"server edge small"}
-mkdir -p "$OUT"
 
-RTL="rtl/pkg/abx_cfg_pkg.sv rtl/pkg/abx_pkg.sv rtl/lib/abx_prio_enc.sv rtl/lib/abx_fifo.sv
-     rtl/lib/abx_fifo_ram.sv rtl/lib/abx_ram_1r1w.sv rtl/lib/abx_reg_slice.sv rtl/lib/abx_pipe.sv
-     rtl/wdma/abx_wdma_pkg.sv rtl/wdma/abx_wdma_rows.sv rtl/wdma/abx_wdma_read.sv
-     rtl/wdma/abx_wdma_cw.sv rtl/wdma/abx_wdma_track.sv rtl/wdma/abx_wdma_wsend.sv
-     rtl/wdma/abx_wdma.sv"
-TB="dv/unit/wdma/tb_wdma_pkg.sv dv/unit/wdma/wdma_axi_sub.sv dv/unit/wdma/tb_wdma.sv"
-
-passed=0
-failed=0
-for build in $BUILDS; do
-  case $build in
-    server) define="" ;;
-    edge) define="+define+ABX_BUILD_EDGE" ;;
-    small) define="+define+ABX_BUILD_SMALL" ;;
-  esac
-  echo "== wdma $build: building"
-  dir=$OUT/$build
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-      -j 2 --build-jobs 2 $define -Idv/unit/wdma --top-module tb_wdma \
-      --Mdir "$dir" -o tb_wdma $RTL $TB > "$dir.build.log" 2>&1; then
-    echo "FAIL wdma $build: build failed, see $dir.build.log"
-    failed=$((failed + 1))
-    continue
-  fi
-  echo "== wdma $build: running"
-  "$dir/tb_wdma" > "$dir.run.log" 2>&1
-  status=$?
-  grep -E "^(TEST|PASS|FAIL|ERROR|  )|wdma testbench|%Error|Assertion" "$dir.run.log" | head -120
-  summary=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir.run.log" | tail -1)
-  if [ -z "$summary" ] || [ $status -ne 0 ]; then
-    echo "FAIL wdma $build: simulation did not finish cleanly (status $status)"
-    failed=$((failed + 1))
-    continue
-  fi
-  p=$(echo "$summary" | cut -d' ' -f1)
-  f=$(echo "$summary" | cut -d' ' -f3)
-  passed=$((passed + p))
-  failed=$((failed + f))
-done
-echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+exec dv/unit/run_unit.sh -u wdma -f -O2 -f -Idv/unit/wdma "${1:-build/unit/wdma}" \
+  -- tb_wdma rtl/pkg/abx_cfg_pkg.sv rtl/pkg/abx_pkg.sv rtl/lib/abx_prio_enc.sv \
+  rtl/lib/abx_fifo.sv rtl/lib/abx_fifo_ram.sv rtl/lib/abx_ram_1r1w.sv \
+  rtl/lib/abx_reg_slice.sv rtl/lib/abx_pipe.sv \
+  rtl/wdma/abx_wdma_pkg.sv rtl/wdma/abx_wdma_rows.sv rtl/wdma/abx_wdma_read.sv \
+  rtl/wdma/abx_wdma_cw.sv rtl/wdma/abx_wdma_track.sv rtl/wdma/abx_wdma_wsend.sv \
+  rtl/wdma/abx_wdma.sv dv/unit/wdma/tb_wdma_pkg.sv dv/unit/wdma/wdma_axi_sub.sv \
+  dv/unit/wdma/tb_wdma.sv

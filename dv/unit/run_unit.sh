@@ -1,0 +1,160 @@
+#!/usr/bin/env bash
+# Unit testbench runner
+
+set -u
+
+usage() {
+  cat <<'USAGE'
+usage: dv/unit/run_unit.sh [options] OUT -- TOP FILE... [-- TOP FILE...]
+
+Builds every testbench (TOP with its files and Verilator arguments) once per
+build and runs it. A test is a PASS or FAIL line of a run. A testbench that
+does not build, and a run that exits with an error, times out or does not
+print its last line, counts as one more failure.
+
+  -u UNIT    unit name, which begins the name of each coverage file
+  -b BUILDS  builds, default "server edge small" (the BUILDS variable wins);
+             "none" builds once without a build define
+  -f ARG     Verilator argument for every testbench (repeatable)
+  -w ARGS    warning arguments, default "-Wno-fatal -Wno-lint -Wno-style"
+  -r ARGS    one run with these plusargs (repeatable), default one plain run
+  -e REGEX   last line of a complete run, default "DONE TOP" or "N passed, N failed"
+  -c CMD     a check command counted as one test before the testbenches
+  -T SEC     wall-clock limit per run (default 1200)
+
+ABX_VFLAGS adds Verilator arguments to every build, and ABX_COV_DIR names a
+folder for the coverage data of each run. SEED sets the seed (default 1).
+USAGE
+}
+
+unit=unit
+builds_default="server edge small"
+common=()
+warnings="-Wno-fatal -Wno-lint -Wno-style"
+runs=()
+end_regex=""
+checks=()
+limit=1200
+while getopts "u:b:f:w:r:e:c:T:h" opt; do
+  case $opt in
+    u) unit=$OPTARG ;;
+    b) builds_default=$OPTARG ;;
+    f) common+=("$OPTARG") ;;
+    w) warnings=$OPTARG ;;
+    r) runs+=("$OPTARG") ;;
+    e) end_regex=$OPTARG ;;
+    c) checks+=("$OPTARG") ;;
+    T) limit=$OPTARG ;;
+    h) usage; exit 0 ;;
+    *) usage; exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+if [ $# -lt 3 ] || [ "$2" != "--" ]; then
+  usage
+  echo "0 passed, 1 failed"
+  exit 2
+fi
+out=$1
+shift 2
+[ ${#runs[@]} -gt 0 ] || runs=("")
+
+seed=${SEED:-1}
+jobs=${ABX_JOBS:-2}
+builds=${BUILDS:-$builds_default}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+cd "$root"
+passed=0
+failed=0
+
+# Split the arguments into testbenches at each --
+tops=()
+top_args=()
+current=""
+for arg in "$@"; do
+  if [ "$arg" = "--" ]; then
+    current=""
+  elif [ -z "$current" ]; then
+    current=$arg
+    tops+=("$arg")
+    top_args+=("")
+  else
+    top_args[${#tops[@]}-1]+=" $arg"
+  fi
+done
+
+# Run the checks that stand beside the testbenches
+for check in "${checks[@]}"; do
+  echo "Checking: $check"
+  if bash -c "$check"; then
+    echo "PASS $check"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $check"
+    failed=$((failed + 1))
+  fi
+done
+
+# Build one testbench for one build, then run each of its runs
+for build in $builds; do
+  case $build in
+    server | none) define=() ;;
+    edge) define=(+define+ABX_BUILD_EDGE) ;;
+    small) define=(+define+ABX_BUILD_SMALL) ;;
+    *)
+      echo "FAIL unknown build $build"
+      failed=$((failed + 1))
+      continue
+      ;;
+  esac
+  for index in "${!tops[@]}"; do
+    top=${tops[$index]}
+    label=$top
+    dir=$out/$top
+    if [ "$build" != none ]; then
+      label="$top ($build)"
+      dir=$out/$build/$top
+    fi
+    mkdir -p "$dir"
+    echo "Building $label"
+    # shellcheck disable=SC2086
+    if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+        -j "$jobs" --build-jobs "$jobs" $warnings "${define[@]}" "${common[@]}" ${ABX_VFLAGS:-} \
+        --top-module "$top" -Mdir "$dir/obj" -o sim ${top_args[$index]} \
+        > "$dir/build.log" 2>&1; then
+      tail -n 30 "$dir/build.log"
+      echo "FAIL $label does not build"
+      failed=$((failed + 1))
+      continue
+    fi
+
+    regex=${end_regex:-"^DONE $top\$|^[0-9]+ passed, [0-9]+ failed\$"}
+    for run in "${!runs[@]}"; do
+      log=$dir/run$run.log
+      coverage=${ABX_COV_DIR:-}/${unit}_${build}_${top}_$run.dat
+      echo "Running $label${runs[$run]:+ with ${runs[$run]}}, seed $seed"
+      # shellcheck disable=SC2086
+      timeout "$limit" "$dir/obj/sim" ${runs[$run]} +verilator+seed+$seed \
+        +verilator+rand+reset+2 ${ABX_COV_DIR:+"+verilator+coverage+file+$coverage"} > "$log" 2>&1
+      status=$?
+      if [ "$build" = none ]; then
+        grep -E '^(PASS|FAIL) ' "$log"
+      else
+        grep -E '^(PASS|FAIL) ' "$log" | sed "s/^\(PASS\|FAIL\) /\1 $build /"
+      fi
+      grep -m 20 -E '^ERROR|%Error|Assertion' "$log"
+      passed=$((passed + $(grep -c '^PASS ' "$log")))
+      failed=$((failed + $(grep -c '^FAIL ' "$log")))
+      if [ $status -ne 0 ] || ! grep -q -E "$regex" "$log"; then
+        [ $status -eq 124 ] && echo "$label timed out after $limit s"
+        echo "FAIL $label stopped early (exit status $status, see $log)"
+        failed=$((failed + 1))
+      fi
+    done
+  done
+done
+
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
