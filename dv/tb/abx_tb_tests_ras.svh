@@ -1809,3 +1809,79 @@ task automatic test_top_axil_back_to_back();
   axil.busy = 0;
   finish_rings(10_000);
 endtask
+
+// Queue reset while every used-element write fails: each accepted job is logged as not returned
+task automatic test_top_reset_used_ring_dead();
+  longint unsigned used_base;
+  longint unsigned low;
+  longint unsigned high;
+  bit [31:0] value;
+  bit [31:0] accepted;
+  bit [31:0] used;
+  log_entry_t entries[$];
+  int unsigned not_returned = 0;
+  bit head_seen[int unsigned];
+  build_env();
+  dut_memory();
+  rings[1].setup(8);
+
+  // Used elements start a beat of their own, so only they answer SLVERR
+  used_base = u_mem.store.alloc(64 + 8 * 8 + BEAT_BYTES, BEAT_BYTES) + BEAT_BYTES - 4;
+  setup_queue_at(0, 8, used_base);
+  low = rings[0].geom.used_elem_addr(0);
+  high = rings[0].geom.used_elem_addr(7) + 7;
+  u_mem.cfg.add_error(low, high, ABX_AXI_SLVERR, 0, 1);
+  for (int i = 0; i < 3; i++) begin
+    abx_job job = gemm_job($sformatf("dead_used_%0d", i), 6 + i, 5, 7 + 3 * i);
+    rings[0].build(job, 1, 1);
+    rings[0].post(job);
+  end
+  rings[0].notify(1);
+  post_and_ring(1, gemm_job("neighbour", 12, 9, 20));
+  wait_qstatus(0, 32'(ABX_Q_STATUS_NEEDS_RESET), 32'(ABX_Q_STATUS_NEEDS_RESET), "needs-reset",
+               value, 300_000);
+  abx_tb_report::check(value[15:8] == ABX_LOG_RING_WRITE_ERROR, $sformatf(
+                       "LAST_ERROR %h after a failed used-element write", value[15:8]));
+
+  // Reset with the used ring still failing
+  qread(0, ABX_Q_LAST_AVAIL, accepted);
+  qread(0, ABX_Q_USED_IDX, used);
+  $display("[%0t] queue 0 in needs-reset with %0d jobs accepted, USED_IDX %0d", $time,
+           accepted[15:0], used[15:0]);
+  qwrite(0, ABX_Q_CTRL, ABX_Q_CTRL_RESET);
+  wait_qstatus(0, 32'h3F, 32'(ABX_Q_STATUS_RESET_DONE), "reset done", value, 300_000);
+  rings[1].drain(300_000);
+  abx_tb_report::check(u_mem.store.read16(rings[0].geom.used_idx_addr()) == 16'(used),
+                       "used.idx of the dead ring moved");
+
+  // One NOT_RETURNED entry per accepted job left, with the heads in avail order
+  read_error_log(entries);
+  $display("[%0t] log:%s", $time, log_text(entries));
+  abx_tb_report::check(find_log(entries, ABX_LOG_RING_WRITE_ERROR, 0) >= 0,
+                       "no RING_WRITE_ERROR entry of queue 0");
+  foreach (entries[i]) begin
+    if (entries[i].code != ABX_LOG_NOT_RETURNED) continue;
+    abx_tb_report::check(entries[i].queue == 0, $sformatf(
+                         "NOT_RETURNED entry of queue %0d", entries[i].queue));
+    if (not_returned + used[15:0] < rings[0].pending.size()) begin
+      abx_job job = rings[0].pending[not_returned+used[15:0]];
+      abx_tb_report::check(entries[i].head == 16'(job.head), $sformatf(
+                           "NOT_RETURNED entry %0d names head %0d, expected %0d", not_returned,
+                           entries[i].head, job.head));
+    end
+    abx_tb_report::check(!head_seen.exists(entries[i].head), $sformatf(
+                         "head %0d logged twice as not returned", entries[i].head));
+    head_seen[entries[i].head] = 1;
+    not_returned++;
+  end
+  abx_tb_report::check(not_returned == 16'(accepted - used), $sformatf(
+                       "%0d NOT_RETURNED entries for %0d accepted jobs not returned", not_returned,
+                       16'(accepted - used)));
+
+  // The queue works again on fresh rings
+  u_mem.cfg.errors.delete();
+  qwrite(0, ABX_Q_IRQ_ACK, ABX_Q_IRQ_ACK_ERROR);
+  resetup(0, 8);
+  post_and_ring(0, gemm_job("after_dead_ring", 7, 6, 5));
+  finish_rings(300_000);
+endtask

@@ -483,6 +483,7 @@ module abx_tb_top;
   `ABX_TB_TEST(top_scale_inf_zero_column)
   `ABX_TB_TEST(top_used_batch_wrap)
   `ABX_TB_TEST(top_axil_back_to_back)
+  `ABX_TB_TEST(top_reset_used_ring_dead)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
