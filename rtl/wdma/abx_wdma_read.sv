@@ -84,20 +84,12 @@ module abx_wdma_read
   // Reservation stage
   logic                         second_r;
   wr_dburst_t                   second_burst_r;
-  logic                         second_close_r;
   logic                         reserve;
   logic                         skip;
   logic                         pass;
   logic       [ WBUF_CNT_W-1:0] wbuf_free_r;
-  logic                         row_joins;
-  logic                         new_valid;
-  wr_dburst_t                   new_burst;
-  logic                         new_joins;
-  logic                         new_close;
-  logic                         open_r;
-  logic                         open_close_r;
-  wr_dburst_t                   open_burst_r;
   logic                         db_push;
+  wr_dburst_t                   db_in;
   logic                         db_ready;
   logic       [ DB_COUNT_W-1:0] db_count;
   logic                         room;
@@ -145,70 +137,20 @@ module abx_wdma_read
                        || (i_row_valid && !second_r && (i_row.end_only || row_dead) && pass)
                        || reserve;
 
-  // A row joins the open burst when it starts on the line where the previous row of its
-  // block ended, inside the same 4 KiB page
-  assign row_joins = i_row.follows && row_off == '0 && i_row.addr[PAGE_SHIFT-1:LINE_SHIFT] != '0;
-
-  // Burst parts of the reserved row, the part past a page boundary one cycle later
   always_comb begin
-    new_burst.ctx = i_row.ctx;
-    new_burst.qid = i_row.qid;
-    new_burst.line_addr = i_row.addr[AXI_ADDR_W-1:LINE_SHIFT];
-    new_burst.beats = BURST_W'(first_beats);
-    new_joins = row_joins;
-    new_close = i_row.rb_last && !row_split;
+    db_in.ctx = i_row.ctx;
+    db_in.qid = i_row.qid;
+    db_in.line_addr = i_row.addr[AXI_ADDR_W-1:LINE_SHIFT];
+    db_in.beats = first_beats;
     if (second_r) begin
-      new_burst = second_burst_r;
-      new_joins = 1'b0;
-      new_close = second_close_r;
+      db_in = second_burst_r;
     end
   end
 
-  assign new_valid = reserve || second_r;
-
-  // Extend the open burst, or send it and open the new part. An open burst also goes out
-  // at a block end and when the waiting row will not join it, so it never holds up a store.
-  always_comb begin
-    db_push = 1'b0;
-    if (open_r) begin
-      if (new_valid) begin
-        db_push = !(new_joins && !open_close_r);
-      end else begin
-        db_push = db_ready && (open_close_r || !i_row_valid || !row_joins || i_row.end_only ||
-                               row_dead);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= 1'b0;
-      open_close_r <= 1'b0;
-    end else begin
-      if (new_valid) begin
-        open_r <= 1'b1;
-        open_close_r <= new_close;
-      end else if (db_push) begin
-        open_r <= 1'b0;
-        open_close_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (new_valid) begin
-      if (open_r && !db_push) begin
-        open_burst_r.beats <= open_burst_r.beats + new_burst.beats;
-      end else begin
-        open_burst_r <= new_burst;
-      end
-    end
-  end
-
-  // Count a burst when it is opened, ahead of its beats and block end
-  assign o_created_valid = new_valid && !(open_r && !db_push);
-  assign o_created_ctx   = new_burst.ctx;
-  assign o_created_qid   = new_burst.qid;
+  assign db_push = reserve || second_r;
+  assign o_created_valid = db_push;
+  assign o_created_ctx = db_in.ctx;
+  assign o_created_qid = db_in.qid;
 
   abx_fifo_ram #(
       .WIDTH($bits(wr_dburst_t)),
@@ -218,7 +160,7 @@ module abx_wdma_read
       .i_rst_n(i_rst_n),
       .i_valid(db_push),
       .o_ready(db_ready),
-      .i_data (open_burst_r),
+      .i_data (db_in),
       .o_valid(o_dburst_valid),
       .i_ready(i_dburst_pop),
       .o_data (o_dburst),
@@ -240,8 +182,7 @@ module abx_wdma_read
       second_burst_r.ctx <= i_row.ctx;
       second_burst_r.qid <= i_row.qid;
       second_burst_r.line_addr <= i_row.addr[AXI_ADDR_W-1:LINE_SHIFT] + ADDR_LINE_W'(first_beats);
-      second_burst_r.beats <= BURST_W'(row_beats - first_beats);
-      second_close_r <= i_row.rb_last;
+      second_burst_r.beats <= row_beats - first_beats;
     end
   end
 
@@ -406,15 +347,6 @@ module abx_wdma_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sp_rsp_valid == (pipe_valid && pipe_token.read));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> db_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> open_r);
-
-  // A joined burst stays inside its page
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    open_r |-> 32'(open_burst_r.line_addr[PAGE_LINE_W-1:0]) + 32'(open_burst_r.beats)
-               <= 32'(PAGE_LINES));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    new_valid && open_r && !db_push |->
-    new_burst.line_addr == open_burst_r.line_addr + ADDR_LINE_W'(open_burst_r.beats));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_free_r <= WBUF_CNT_W'(WBUF_BEATS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dburst_pop |-> o_dburst_valid && o_dburst_complete);

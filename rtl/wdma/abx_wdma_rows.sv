@@ -72,8 +72,6 @@ module abx_wdma_rows
   logic                             next_exists_r;
   logic     [           15:0]       next_first_r;
   logic     [           63:0]       next_addr_r;
-  logic                             packed_r;
-  logic                             jump_r;
   logic                             walk_aborted;
   logic                             emit;
   logic                             emit_end;
@@ -233,9 +231,6 @@ module abx_wdma_rows
       cur_desc_r <= desc_r;
       walk_count_r <= count_r;
       row_addr_r <= base_r;
-      // Rows are contiguous when the pitch equals the row length, both in elements
-      packed_r <= ldd_r == 32'(rb_r.cols);
-      jump_r <= 1'b0;
     end else if (refresh_r) begin
       next_exists_r <= (DESC_W + 1)'(cur_desc_r) + 1'b1 < walk_count_r;
       next_first_r  <= i_job[walk_rb_r.ctx].dbuf[cur_desc_r+1'b1].first_row;
@@ -247,10 +242,8 @@ module abx_wdma_rows
       if (next_exists_r && m_r + 16'd1 == next_first_r) begin
         row_addr_r <= next_addr_r;
         cur_desc_r <= cur_desc_r + 1'b1;
-        jump_r <= 1'b1;
       end else begin
         row_addr_r <= row_addr_r + 64'(pitch_r);
-        jump_r <= 1'b0;
       end
     end
 
@@ -262,7 +255,6 @@ module abx_wdma_rows
       row_out_r.row <= row_r;
       row_out_r.addr <= row_addr_r + col_off_r;
       row_out_r.row_bytes <= row_bytes_r;
-      row_out_r.follows <= row_r != '0 && packed_r && !jump_r;
       row_out_r.rb_last <= emit_end || last_row;
       row_out_r.job_last <= walk_rb_r.job_last && !emit_end;
     end
@@ -272,7 +264,7 @@ module abx_wdma_rows
   assign o_row = row_out_r;
 
   logic unused;
-  assign unused = ^{fifo_count, rb_r.n0, rb_r.rows, rb_r.slot, rb_r.job_last,
+  assign unused = ^{fifo_count, rb_r.n0, rb_r.cols, rb_r.rows, rb_r.slot, rb_r.job_last,
                     walk_rb_r.m0, walk_rb_r.n0, walk_rb_r.cols, walk_rb_r.out_fmt};
 
 `ifndef SYNTHESIS

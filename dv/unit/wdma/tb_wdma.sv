@@ -223,9 +223,6 @@ module tb_wdma;
            + longint'(n * jobs[ctx].elem);
   endfunction
 
-  // Start every D descriptor on a line boundary, so that contiguous rows can share bursts
-  bit align_d = 1'b0;
-
   // Set up a job's table entry and D descriptors
   task automatic make_job(input int ctx, input int qid, input int rows, input int cols,
                           input fmt_out_e fmt, input longint unsigned ldd, input int ndesc,
@@ -263,11 +260,7 @@ module tb_wdma;
     for (int d = 0; d < ndesc; d++) begin
       int d_rows;
       d_rows = (d == ndesc - 1 ? rows : j.desc_first[d+1]) - j.desc_first[d];
-      if (align_d) begin
-        j.desc_addr[d] = (addr + longint'(LB - 1)) & ~longint'(LB - 1);
-      end else begin
-        j.desc_addr[d] = addr + longint'($urandom_range(3 * LB));
-      end
+      j.desc_addr[d] = addr + longint'($urandom_range(3 * LB));
       addr = j.desc_addr[d] + longint'(d_rows) * ldd * longint'(j.elem) + 64'd4096
              + longint'($urandom_range(8192));
     end

@@ -250,14 +250,11 @@ task automatic test_job_tracking();
 endtask
 
 // Abort a job in the middle of its store
-task automatic test_abort(input bit contiguous = 1'b0);
+task automatic test_abort();
   int start_errors;
   int ctxs[$];
-  string name;
-  name = contiguous ? "abort_mid_packed_store" : "abort_mid_store";
   start_errors = errors + u_mem.errors;
-  begin_test(name);
-  align_d = contiguous;
+  begin_test("abort_mid_store");
   for (int round = 0; round < 5; round++) begin
     int victim;
     int late;
@@ -265,13 +262,8 @@ task automatic test_abort(input bit contiguous = 1'b0);
     sp_ready_pct = 85;
     ctxs.delete();
     for (int c = 0; c < 3; c++) begin
-      if (contiguous) begin
-        make_job(c, c, 3 * ARRAY_ROWS, SUPER_N, c == 1 ? OUT_INT8 : OUT_INT32, 64'(SUPER_N), 2,
-                 rand_base());
-      end else begin
-        make_job(c, c, 3 * ARRAY_ROWS, SUPER_N + 9, c == 1 ? OUT_INT8 : OUT_INT32,
-                 64'(SUPER_N + 40), 2, rand_base());
-      end
+      make_job(c, c, 3 * ARRAY_ROWS, SUPER_N + 9, c == 1 ? OUT_INT8 : OUT_INT32, 64'(SUPER_N + 40),
+               2, rand_base());
       ctxs.push_back(c);
     end
     queue_jobs(ctxs);
@@ -319,47 +311,7 @@ task automatic test_abort(input bit contiguous = 1'b0);
     u_mem.beat_log_addr.delete();
     u_mem.beat_log_cycle.delete();
   end
-  align_d = 1'b0;
-  end_test(name, start_errors);
-endtask
-
-// Contiguous rows on line boundaries, joined into bursts up to the page end
-task automatic test_packed_rows();
-  int start_errors;
-  int ctxs[$];
-  start_errors = errors + u_mem.errors;
-  begin_test("packed_rows");
-  align_d = 1'b1;
-  for (int round = 0; round < 6; round++) begin
-    set_mem(85, 85, 90, 1, 120);
-    sp_ready_pct = 85;
-    ctxs.delete();
-    for (int c = 0; c < NUM_CTX; c++) begin
-      fmt_out_e fmt;
-      int elem;
-      int cols;
-      int rows;
-      fmt  = fmt_out_e'($urandom_range(3));
-      elem = int'(out_bytes(fmt));
-      // Mostly whole lines a row, so rows join, and sometimes a partial last line
-      if ($urandom_range(3) == 0) begin
-        cols = $urandom_range(1, SUPER_N);
-      end else begin
-        cols = (LB / elem) * $urandom_range(1, SUPER_N * elem / LB);
-      end
-      rows = $urandom_range(MAX_DBUFS, 3 * ARRAY_ROWS);
-      make_job(c, $urandom_range(NQ - 1), rows, cols, fmt, longint'(cols),
-               1 + $urandom_range(MAX_DBUFS - 1), rand_base());
-      ctxs.push_back(c);
-    end
-    queue_jobs(ctxs);
-    drain(400000);
-    check_memory();
-    check_quiet();
-    clear_state();
-  end
-  align_d = 1'b0;
-  end_test("packed_rows", start_errors);
+  end_test("abort_mid_store", start_errors);
 endtask
 
 // SLVERR and DECERR on D and completion writes
@@ -551,20 +503,15 @@ task automatic test_reset();
 endtask
 
 // Store rate with long B latency and 10 % backpressure
-task automatic measure_store(input string name, input fmt_out_e fmt, input bit aligned,
-                             output real rate);
+task automatic measure_store(input string name, input fmt_out_e fmt, output real rate);
   int ctxs[$];
-  int rows;
   longint start_cycle;
   longint start_beats;
-  align_d = aligned;
   set_mem(90, 90, 100, 250, 250);
   sp_ready_pct = 90;
   ctxs.delete();
-  // At least 512 beats of INT8 rows a job, so the last B latency does not dominate
-  rows = (512 * LB / SUPER_N > 2 * ARRAY_ROWS) ? 512 * LB / SUPER_N : 2 * ARRAY_ROWS;
   for (int c = 0; c < 2; c++) begin
-    make_job(c, c, rows, SUPER_N, fmt, 64'(SUPER_N), 1, rand_base() & ~64'hFFF);
+    make_job(c, c, 2 * ARRAY_ROWS, SUPER_N, fmt, 64'(SUPER_N), 1, rand_base() & ~64'hFFF);
     ctxs.push_back(c);
   end
   queue_jobs(ctxs);
@@ -577,26 +524,15 @@ task automatic measure_store(input string name, input fmt_out_e fmt, input bit a
   check_memory();
   check_quiet();
   clear_state();
-  align_d = 1'b0;
 endtask
-
-// Contiguous rows that start inside a line keep one burst a row, so only the aligned
-// INT8 store is held to a floor, well above the quarter beat a cycle of row bursts
-localparam real PACKED_RATE_FLOOR = 0.5;
 
 task automatic test_throughput();
   int  start_errors;
   real rate;
   start_errors = errors + u_mem.errors;
   begin_test("store_throughput");
-  measure_store("FP32 rows", OUT_FP32, 1'b0, rate);
-  measure_store("INT8 rows", OUT_INT8, 1'b0, rate);
-  measure_store("FP32 rows, line-aligned", OUT_FP32, 1'b1, rate);
-  measure_store("INT8 rows, line-aligned", OUT_INT8, 1'b1, rate);
-  if (rate < PACKED_RATE_FLOOR) begin
-    fail($sformatf("line-aligned INT8 rows stored at %0.3f beats/cycle, under %0.2f", rate,
-                   PACKED_RATE_FLOOR));
-  end
+  measure_store("FP32 rows", OUT_FP32, rate);
+  measure_store("INT8 rows", OUT_INT8, rate);
   end_test("store_throughput", start_errors);
 endtask
 
@@ -608,8 +544,6 @@ task automatic run_tests();
   test_cw_not_blocked();
   test_dead_writes();
   test_abort();
-  test_abort(1'b1);
-  test_packed_rows();
   test_write_errors();
   test_poison();
   test_stray();
