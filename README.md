@@ -32,12 +32,12 @@ One package (`rtl/pkg/abx_cfg_pkg.sv`) defines the builds, selected by a define.
 
 - Eight (server) or four (edge) split-ring job queues with direct and indirect chains, one to eight D descriptors, chain and command validation, NO_NOTIFY handling, and in-order completion per queue with batched used.idx writes.
 - M/N/K loop nest over 256 x 256 super-tiles in K steps of 512 (server), double-buffered in the scratchpad, with up to three jobs overlapped. A retried pass completes its row block in order, and bias and scale halves are freed on a release from post-processing.
-- MAC cells with separate multiply and accumulate stages for INT8, INT4, E4M3 and MXFP4, a check column computing A x (B row sums), operand and control-tag parity checked where the chains leave the array.
-- A feeder whose control state is triplicated with a majority vote or carries SECDED, and four-bit panels stored as row pairs so that INT4 feeds one K pair a cycle in every orientation.
+- MAC cells with separate multiply and accumulate stages for INT8, INT4, E4M3 and MXFP4, a check column computing A x (B row sums), operand and control-tag parity checked where the chains leave the array, and a parity bit on each cell's own control tags that flags the cell's drain when it breaks.
+- A feeder whose control state, including its report of dropped passes, is triplicated with a majority vote or carries SECDED, and four-bit panels stored as row pairs so that INT4 feeds one K pair a cycle in every orientation.
 - Accumulator lanes with INT32 accumulation and FP32 block folding, checksum compare and one retry of a failed pass, parity on every tile-buffer entry, and FP partial-sum preload under flow control.
 - Post-processing with scale, bias, ReLU or clamp and requantization to INT8, E4M3 or FP32, or raw INT32 output.
 - A 16-bank scratchpad with (72,64) SECDED that folds the line address into the check bits, a scrubber with its own counters and a post-reset clear reported in STATUS.SPAD_READY.
-- Read engine with a 64-entry tracker, per-ID order queues, realignment and an operand kind in every read error. Write engine with byte strobes, 4 KiB splitting, reserved completion credits and per-job B tracking.
+- Read engine with a 64-entry tracker, per-ID order queues, realignment and an operand kind in every read error. Write engine with byte strobes, 4 KiB splitting, reserved completion credits and per-job B tracking. D rows that follow each other in memory and start on a line boundary go out as one burst up to the end of the 4 KiB page.
 - Job aborts on read and write errors, cycle budget, needs-reset and queue reset, with every unit draining its own work. One error-log entry per failed job, stray responses logged with their ID, and per-queue interrupts with count and timer coalescing.
 
 The specification that verification works from is `doc/interface.rst`. The C register header is `sw/include/abx_regs.h`. `doc/design_review.rst` keeps the review table and `doc/known_issues.rst` lists every failing test, missed target and feature not yet built.
@@ -47,8 +47,10 @@ The specification that verification works from is `doc/interface.rst`. The C reg
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
+
+`.ci/run` starts the six targets side by side and adds their results into one `N passed, N failed` line.
 
 | target | what it runs | in CI |
 |---|---|---|
@@ -58,12 +60,13 @@ make lint elab test
 | `make long` | long seeds, the 65,600-job used.idx wrap, the avail.idx wrap and the full-size MXFP4 super-tile (`dv/tests/small_long.list`, `dv/tests/server_long.list`) | no |
 | `make perf` | the performance targets on the server build (`dv/tests/server_perf.list`) | no |
 | `make campaign` | the register upset campaign on the server build (`dv/fault/campaign.sh`, 2,000 upsets by default) | no |
-| `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the tree | no |
-| `make formal` | the SymbiYosys proofs in `formal/` and a Verilator run of each harness with its concurrent assertions | no |
-| `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept and timing at the slow corner with OpenSTA (`syn/`), needs `FLOW_HOME` | no |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points (`dv/cov/`), from the small-build top-level list, the upset tests and the unit testbenches; fails below 90 % or on a missed cover point | yes |
+| `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the test named in its row | yes |
+| `make formal` | the SymbiYosys proofs in `formal/` and a Verilator run of each harness with its concurrent assertions | yes |
+| `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept, buffer trees built before placement by OpenROAD's `repair_design`, and timing at the slow corner (`syn/`); also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. The top-level testbench builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once; the upset-injection build stays flat because it reaches their registers by name.
 
 ## Measured results
 
