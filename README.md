@@ -37,7 +37,7 @@ One package (`rtl/pkg/abx_cfg_pkg.sv`) defines the builds, selected by a define.
 - Accumulator lanes with INT32 accumulation and FP32 block folding, checksum compare and one retry of a failed pass, parity on every tile-buffer entry, and FP partial-sum preload under flow control.
 - Post-processing with scale, bias, ReLU or clamp and requantization to INT8, E4M3 or FP32, or raw INT32 output.
 - A 16-bank scratchpad with (72,64) SECDED that folds the line address into the check bits, a scrubber with its own counters and a post-reset clear reported in STATUS.SPAD_READY.
-- Read engine with a 64-entry tracker, per-ID order queues, realignment and an operand kind in every read error. Write engine with byte strobes, 4 KiB splitting, reserved completion credits and per-job B tracking. D rows that follow each other in memory and start on a line boundary go out as one burst up to the end of the 4 KiB page.
+- Read engine with a 64-entry tracker, per-ID order queues, realignment and an operand kind in every read error. Write engine with byte strobes, 4 KiB splitting, reserved completion credits and per-job B tracking.
 - Job aborts on read and write errors, cycle budget, needs-reset and queue reset, with every unit draining its own work. One error-log entry per failed job, stray responses logged with their ID, and per-queue interrupts with count and timer coalescing.
 
 The specification that verification works from is `doc/interface.rst`. The C register header is `sw/include/abx_regs.h`. `doc/design_review.rst` keeps the review table and `doc/known_issues.rst` lists every failing test, missed target and feature not yet built.
