@@ -566,13 +566,6 @@ module abx_acc_lane
     if ((broken || tag_mismatch) && i_slot[owner].active) begin
       bad_set[owner] = 1'b1;
     end
-    // A cell with broken tags cannot tell which pass it served
-    if (drain_r.valid && drain_r.tag_err && i_slot[owner].active) begin
-      bad_set[owner] = 1'b1;
-    end
-    if (drain_r.valid && drain_r.tag_err && i_slot[cur_r].active) begin
-      bad_set[cur_r] = 1'b1;
-    end
     if (pass_end) begin
       arrived_set[owner] = 1'b1;
       if (!(blocks_next == i_slot[owner].blocks && block_last_r)) begin

@@ -85,7 +85,6 @@ module abx_array
 
     assign o_drain[r].valid     = row_drain[DRAIN_W-1];
     assign o_drain[r].pass_last = row_drain[DRAIN_W-2];
-    assign o_drain[r].tag_err   = row_drain[DRAIN_W-3];
     assign o_drain[r].pass_seq  = row_drain[ACC_W+:PASS_SEQ_W];
     assign o_drain[r].data      = CELL_ACC_W'($signed(row_drain[ACC_W-1:0]));
 

@@ -12,8 +12,8 @@ package abx_array_pkg;
   // Product term of one cell, magnitude or two's complement
   localparam int unsigned TERM_W = FP_ENABLE ? 37 : 16;
 
-  // Drain word on the row OR tree: valid, pass_last, tag_err, pass_seq, data
-  localparam int unsigned DRAIN_W = ACC_W + PASS_SEQ_W + 3;
+  // Drain word on the row OR tree: valid, pass_last, pass_seq, data
+  localparam int unsigned DRAIN_W = ACC_W + PASS_SEQ_W + 2;
 
   // Row drain OR tree, radix 4 with a register per level
   localparam int unsigned OR_RADIX = 4;

@@ -331,7 +331,6 @@ package abx_pkg;
   typedef struct packed {
     logic                  valid;
     logic                  pass_last;
-    logic                  tag_err;
     logic [PASS_SEQ_W-1:0] pass_seq;
     logic [CELL_ACC_W-1:0] data;
   } drain_t;

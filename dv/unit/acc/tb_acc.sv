@@ -176,8 +176,7 @@ module tb_acc;
     FAULT_TILE_PARITY,
     FAULT_FOLD,
     FAULT_POISON,
-    FAULT_WRITEBACK,
-    FAULT_TAG
+    FAULT_WRITEBACK
   } fault_e;
 
   // One pass as the testbench's sequencer and array see it
@@ -356,7 +355,6 @@ module tb_acc;
           end
           d.valid = 1'b1;
           d.pass_last = b == p.blocks - 1;
-          d.tag_err = p.fault == FAULT_TAG && r == p.fault_row && c == p.fault_col && b == 0;
           d.pass_seq = PASS_SEQ_W'(seq);
           d.data = CELL_ACC_W'(v);
           drain_at[block_end+DRAIN_DELAY+r+c][r] = d;
@@ -563,7 +561,7 @@ module tb_acc;
     tile_busy[int'(p.pass.tile)] = 1'b1;
     expect_after(p);
     p.expect_bad = p.fault inside {FAULT_DRAIN, FAULT_CHECK, FAULT_ARRAY, FAULT_TILE_PARITY,
-                                   FAULT_FOLD, FAULT_TAG};
+                                   FAULT_FOLD};
     inflight[int'(p.pass.id)] = p;
     issue_q.push_back(p);
     if (p.fault inside {FAULT_TILE_PARITY, FAULT_FOLD, FAULT_WRITEBACK}) begin

@@ -229,12 +229,10 @@ task automatic run_tests();
   run_fault("array parity report, integer", FMT_INT4, FAULT_ARRAY);
   run_fault("tile-buffer parity in the fold, integer", FMT_INT8, FAULT_TILE_PARITY);
   run_fault("upset after the fold, integer", FMT_INT8, FAULT_FOLD);
-  run_fault("cell tag parity in a drain, integer", FMT_INT8, FAULT_TAG);
   if (FP_ENABLE) begin
     run_fault("drain value mismatch, FP", fp_fmts[$urandom_range(0, 1)], FAULT_DRAIN);
     run_fault("check value mismatch, FP", fp_fmts[$urandom_range(0, 1)], FAULT_CHECK);
     run_fault("array parity report, FP", fp_fmts[$urandom_range(0, 1)], FAULT_ARRAY);
-    run_fault("cell tag parity in a drain, FP", fp_fmts[$urandom_range(0, 1)], FAULT_TAG);
     run_fault("tile-buffer parity in the fold, FP", fp_fmts[$urandom_range(0, 1)],
               FAULT_TILE_PARITY);
   end

@@ -8,8 +8,6 @@ module tb_array;
   localparam int R = ARRAY_ROWS;
   localparam int C = ARRAY_COLS;
   localparam int SEQS = 1 << PASS_SEQ_W;
-  localparam int TAG_ROW = R / 2;
-  localparam int TAG_COL = C / 2;
 
   // One slot of the stream before the skew
   typedef struct {
@@ -37,8 +35,7 @@ module tb_array;
     F_BSUM,
     F_CELL_A,
     F_CELL_B,
-    F_CHK_A,
-    F_CELL_TAG
+    F_CHK_A
   } fault_e;
 
   logic clk;
@@ -71,9 +68,6 @@ module tb_array;
   int errors_seen[SEQS];
   int error_time[$];
   int error_seq[$];
-  int tag_err_time[R][$];
-  logic tag_flip;
-  logic [PASS_SEQ_W-1:0] tag_seq_flip;
   int cycle;
   bit check_values;
   bit fp_ok;
@@ -322,37 +316,12 @@ module tb_array;
             v.data = v.data ^ (8'd1 << $urandom_range(7));
             force u_dut.g_row[0].g_col[C-1].u_cell.b_r = v;
           end
-          F_CHK_A: begin
+          default: begin
             a_op_t v;
             v = u_dut.g_row[R-1].u_chk.a_r;
             fault_seq.push_back(int'(v.ctrl.pass_seq));
             v.ctrl.pass_seq[0] ^= 1'b1;
             force u_dut.g_row[R-1].u_chk.a_r = v;
-          end
-          default: begin
-            // One tag register of the cell at TAG_ROW, TAG_COL
-            int which;
-            which = $urandom_range(3);
-            // A valid product dropped by a flipped valid trips the cell's bubble
-            // assertion, so valid is only raised on a bubble
-            if (which == 0 && u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.valid_r) which = 1;
-            fault_seq.push_back(which);
-            tag_flip = !u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.valid_r;
-            case (which)
-              0: force u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.valid_r = tag_flip;
-              1: begin
-                tag_flip = !u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.last_r;
-                force u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.last_r = tag_flip;
-              end
-              2: begin
-                tag_flip = !u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.pass_last_r;
-                force u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.pass_last_r = tag_flip;
-              end
-              default: begin
-                tag_seq_flip = u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.seq_r ^ PASS_SEQ_W'(1);
-                force u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.seq_r = tag_seq_flip;
-              end
-            endcase
           end
         endcase
         fault_time.push_back(cycle);
@@ -361,29 +330,7 @@ module tb_array;
         release u_dut.g_row[1].g_col[1].u_cell.a_r;
         release u_dut.g_row[0].g_col[C-1].u_cell.b_r;
         release u_dut.g_row[R-1].u_chk.a_r;
-        release u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.valid_r;
-        release u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.last_r;
-        release u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.pass_last_r;
-        release u_dut.g_row[TAG_ROW].g_col[TAG_COL].u_cell.seq_r;
       end
-    end
-    // A cell tag upset must leave that row as a drain flagged with tag_err
-    if (fault_kind == F_CELL_TAG) begin
-      for (int f = 0; f < fault_count; f++) begin
-        bit found;
-        found = 0;
-        foreach (tag_err_time[TAG_ROW][i]) begin
-          if (tag_err_time[TAG_ROW][i] >= fault_time[f] &&
-              tag_err_time[TAG_ROW][i] <= fault_time[f] + C + 16)
-            found = 1;
-        end
-        if (!found) begin
-          $display("  tag upset %0d (register %0d) at cycle %0d: no flagged drain in row %0d", f,
-                   fault_seq[f], fault_time[f], TAG_ROW);
-          mismatches++;
-        end
-      end
-      return;
     end
     // Each upset must be reported with its pass_seq before it could
     // have reached the far corner of the array
@@ -409,9 +356,6 @@ module tb_array;
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int r = 0; r < R; r++) begin
-        if (drain[r].valid && drain[r].tag_err) begin
-          tag_err_time[r].push_back(cycle);
-        end
         if (drain[r].valid && check_values) begin
           if (exp_drain[r].size() == 0) begin
             $display("  row %0d: unexpected drain %0d", r, $signed(drain[r].data));
@@ -422,7 +366,7 @@ module tb_array;
             got = drain[r].data;
             e   = exp_drain[r].pop_front();
             if (longint'(got) != e.value || drain[r].pass_seq != e.seq ||
-                drain[r].pass_last != e.pass_last || drain[r].tag_err) begin
+                drain[r].pass_last != e.pass_last) begin
               if (mismatches < 10)
                 $display(
                     "  row %0d: drain %0d seq %0d last %0d, expected %0d seq %0d last %0d",
@@ -482,7 +426,6 @@ module tb_array;
     for (int r = 0; r < R; r++) begin
       exp_drain[r].delete();
       exp_chk[r].delete();
-      tag_err_time[r].delete();
     end
     last_index = -32;
     error_time.delete();
@@ -580,14 +523,14 @@ module tb_array;
 
     // Parity upsets, each reported with its pass_seq
     check_values = 0;
-    for (int k = 0; k <= int'(F_CELL_TAG); k++) begin
+    for (int k = 0; k <= int'(F_CHK_A); k++) begin
       reset_dut();
       seq = 0;
       for (int p = 0; p < 16; p++) begin
         add_pass(random_format(), $urandom_range(16, 96), PASS_SEQ_W'(seq), 5);
         seq++;
       end
-      run_stream(fault_e'(k), (k == int'(F_CELL_TAG)) ? 6 : (k >= int'(F_CELL_A)) ? 1 : 4);
+      run_stream(fault_e'(k), (k >= int'(F_CELL_A)) ? 1 : 4);
       finish_test($sformatf("parity_%s", fault_e'(k)), 1);
     end
 
