@@ -51,8 +51,11 @@ perf:
 coverage:
 	@dv/cov/run.sh -j $(or $(COVERAGE_JOBS),2) $(BUILD_DIR)/coverage
 
+# MUTANT_ROWS picks rows of the table; every row's line is checked either way
 mutants:
-	@dv/mutants/run.sh -j $(or $(MUTANT_JOBS),2) -o $(BUILD_DIR)/mutants
+	@mkdir -p $(BUILD_DIR)
+	@dv/mutants/run.sh -c -o $(BUILD_DIR)/mutants > $(BUILD_DIR)/mutants-lines.log || { cat $(BUILD_DIR)/mutants-lines.log; echo "0 passed, 1 failed"; exit 1; }
+	@dv/mutants/run.sh -j $(or $(MUTANT_JOBS),2) -o $(BUILD_DIR)/mutants $(addprefix -i ,$(MUTANT_ROWS))
 
 # Synthesis on ASAP7 and timing at the slow corner, BUILD=server|edge
 BUILD     ?= server
