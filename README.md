@@ -75,15 +75,18 @@ Each figure below names the target or script that measured it in this tree. Targ
 | measurement | result | measured by |
 |---|---|---|
 | MAC utilization, 512 x 512 x 1024 INT8, server, 250-cycle read latency, 10 % ready backpressure, A and B not transposed | 148,319 cycles against a limit of 154,202, 88.4 % (target 85 %). The other three orientations have not been run. | `make perf` (top_perf_gemm_nn) |
-| Gap between two queued 256 x 256 x 256 INT8 jobs, server | 1,839 cycles (target 200): two jobs span 26,082 cycles, one alone 16,051 | `make perf` (top_perf_queue_gap) |
-| Faulted queue idle after its last response | 2,611 cycles (small), 5,499 (edge), 11,182 (server), target 1,000 | `make test` (top_fault_isolation_figures) |
+| Gap between two queued 256 x 256 x 256 INT8 jobs, server | 1,839 cycles (target 200): two jobs span 26,082 cycles, one alone 16,051. A trace of the same test on the small build puts the loss in the accumulator's two tile-buffer slots, not in the handover between jobs. | `make perf` (top_perf_queue_gap) |
+| Faulted queue idle after its last response | 73 cycles (small), reset queue 183 cycles (small), target 1,000; the edge build passes the same check; the server build has not run it since the fix (11,182 before) | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.009 (small, 64 x 64 x 64), 1.079 (edge, 128 x 128 x 256), 1.035 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | 50 upsets in INT8 and INT4 jobs: 42 without effect, 8 corrected, none detected, missed or hung, so all 8 upsets with an effect were corrected (16 % of all 50). The sample is too small to show the 99 % target, and the server campaign has not been run. The directed upset tests of `dv/tests/fault_small.list` pass. | `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
+| Products a cycle for one more K step of 128, edge build, orientations An Bn / At Bn / An Bt / At Bt | INT8 357 / 186 / 694 / 386 against 512, INT4 386 / 222 / 1,907 / 391 against 1,024. The An Bt figures exceed the peak, so the span difference holds more than array time. | `make test` (top_rate_int8, top_rate_int4 in suite top_edge) |
 | Feeder rate, small build, all four orientations where listed | INT8 one K a cycle, E4M3 one K a cycle, INT4 one K pair a cycle in every orientation, MXFP4 one K pair every other cycle | `dv/unit/feed/run.sh` |
 | Array busy cycles on a 512 x 512 x 1024 INT8 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | 131,072 of 136,217 cycles (96.2 %) | `dv/unit/seq/run.sh` (perf_gemm) |
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.84 beats a cycle (server), 0.88 (edge) | `dv/unit/rdma/run.sh` |
 | Scratchpad, pass access pattern with all ports active | 4.9 to 5.1 lines a cycle, worst wait 23 cycles against a bound of 25 | `dv/unit/spad/run.sh` |
-| Synthesis, edge build, ASAP7 | 1,815,614 cells, 293,222 flops, 391 RAM macros, 402,874 um2. Every unit fails 1.74 ns before buffering (worst slack -112,350 ps in the feeder, where nets of over 2,000 loads dominate). The server build has not finished synthesis. | `make synth BUILD=edge` |
+| Synthesis, edge build, ASAP7 | 1,815,614 cells, 293,222 flops, 391 RAM macros, 402,874 um2. Every unit fails 1.74 ns before buffering (worst slack -100,701 ps at the second attempt, where nets of over 2,000 loads dominate). With the earlier script all eight voter modules kept one flop per bit; the script now keeps the three copies (shown on abx_feed_port alone). The buffered timing run ran out of memory, and the server build has not finished synthesis. | `make synth BUILD=edge` |
+| Coverage, small build, top-level list and upset tests | lines 98.6 % (890 of 903 points), branches 96.9 % (1,679 of 1,732), 59 points excluded with reasons, 98 of 115 cover points hit; the unit testbenches were not yet in that run | `make coverage` |
+| Mutants (deliberate test bugs) | 5 of 30 rows run, all killed; 1 waived as equivalent; 24 without a verdict | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
 | Top-level suites | Small build: 61 passed, 4 known failures. Edge build: 59 passed, 4 known failures. Server build: of the 41 tests in its list, 38 passed and 3 are known failures; 5 of the 23 tests of the server long list had run (top_int8_transpose, top_ring_malformed, top_disable_mid_job, top_enable_acts_as_doorbell, top_error_log), all passed. The known failures are named in `doc/known_issues.rst`. | `make test` (suites top_small, top_edge, top_server) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
