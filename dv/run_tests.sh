@@ -19,8 +19,9 @@ BUILD is small, server or edge.
   -T SEC    wall-clock limit per test (default 900)
   -n        skip the build and reuse the folder's binary
 
-ABX_VFLAGS adds Verilator arguments to the build, and ABX_COV_DIR names a folder
-for each test's coverage data.
+ABX_VFLAGS adds Verilator arguments to the build, ABX_COV_DIR names a folder
+for each test's coverage data, and ABX_HIER=1 builds the repeated cells as
+hierarchical blocks (dv/tb/abx_tb.vlt).
 USAGE
 }
 
@@ -166,9 +167,12 @@ if [ $skip_build -eq 0 ]; then
   speed_flags+=" -MAKEFLAGS OPT_FAST=${ABX_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=${ABX_OPT_SLOW:--O0}"
   speed_flags+=" -MAKEFLAGS OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}"
   speed_flags+=" --x-assign unique --x-initial unique"
-  # Verilate the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt). The
-  # fault-injection build reaches their registers by name, so it stays flat.
-  hier_args=(--hierarchical dv/tb/abx_tb.vlt)
+  # Verilate the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt) only when
+  # ABX_HIER=1 asks for it, because its parallel make can enter a block's folder
+  # before the block's makefile exists ("No targets"). The fault-injection build
+  # reaches their registers by name, so it always stays flat.
+  hier_args=()
+  [ "${ABX_HIER:-0}" = 1 ] && hier_args=(--hierarchical dv/tb/abx_tb.vlt)
   [[ " ${extra_args[*]} " == *" +define+ABX_TB_FAULT "* ]] && hier_args=()
   echo "building $build testbench from $filelist into $outdir"
   start=$(date +%s)
