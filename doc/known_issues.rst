@@ -157,10 +157,13 @@ Weaknesses found by review, probes and unit tests
        three flops per bit. The fix is shown on abx_feed_port alone; the full
        build has not been synthesized with it.
    * - Server simulation speed
-     - The flat server testbench runs at about 160 cycles per CPU-second. The
-       hierarchical build compiles the MAC cell once; its server build time
-       and run speed have not been measured. The upset-injection build stays
-       flat.
+     - The flat server testbench runs at about 160 cycles per CPU-second,
+       because Verilator emits the MAC cell's code once per instance. The
+       hierarchical build (``ABX_HIER=1``) compiles each repeated cell once and
+       built the server testbench in 795 s under a full CI load, but in one of
+       two CI runs its parallel make entered the post lane's folder before the
+       makefile was written and the small build failed, so it is off by
+       default. Its run speed has not been measured.
    * - Scrubber and unowned double-bit errors
      - A double-bit codeword that no job owns is counted again on every sweep
        until something writes over it. This is the specified behaviour.

@@ -66,7 +66,7 @@ make lint elab test coverage formal mutants
 | `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept, buffer trees built before placement by OpenROAD's `repair_design`, and timing at the slow corner (`syn/`); also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. The top-level testbench builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once; the upset-injection build stays flat because it reaches their registers by name.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default because its parallel make once failed to find a block's makefile.
 
 ## Measured results
 
