@@ -127,7 +127,10 @@ Targets not met or not measured
        in the unit testbench, but wrote bytes outside D in most top-level
        tests, so it is not in this tree.
    * - CI within half an hour
-     - CI_TIME_PLACEHOLDER
+     - Not met. The last complete CI run, with lint, elab and test alone,
+       took 2,853 s, most of it the server testbench's build and runs.
+       Coverage, formal and mutants now run beside them; a complete run of
+       the six has not been timed.
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------
