@@ -579,7 +579,7 @@ module abx_acc
           aborted_r[s] <= 1'b1;
         end
         // A pass of an aborted job that the feeder dropped sends no drains
-        if (i_skip_valid && state_r[s] == SL_RUN && slot_aborted[s] &&
+        if (i_skip_valid && state_r[s] == SL_RUN &&
             pass_r[s].id[PASS_SEQ_W-1:0] == i_skip_seq) begin
           skipped_r[s] <= 1'b1;
         end
@@ -612,10 +612,9 @@ module abx_acc
           end
           SL_SETTLE: begin
             settle_r[s] <= settle_r[s] - 1'b1;
-            // A live pass marked dropped has lost its drains, so it is recomputed
             if (settle_r[s] == '0) begin
               state_r[s] <= SL_WAIT;
-              bad_r[s]   <= any_bad_r[s] || arr_bad_r[s] || (skipped_r[s] && !slot_aborted[s]);
+              bad_r[s]   <= any_bad_r[s] || arr_bad_r[s];
             end
           end
           SL_WAIT: begin
@@ -672,7 +671,7 @@ module abx_acc
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       cksum_hit[s] = state_r[s] == SL_SETTLE && settle_r[s] == '0 &&
-          (any_bad_r[s] || arr_bad_r[s] || skipped_r[s]) && !slot_aborted[s];
+          (any_bad_r[s] || arr_bad_r[s]) && !slot_aborted[s];
     end
   end
 
