@@ -142,7 +142,12 @@ Weaknesses found by review, probes and unit tests
    * - Weakness
      - Detail
    * - Feeder registers still without protection
-     - The per-context idle countdowns only move the idle report when upset.
+     - The report of dropped passes from the feeder to the accumulator
+       (o_skip_valid, o_skip_seq) is one register: a lost report leaves an
+       accumulator slot waiting, a false one retires a live pass. A voted
+       report was tried and taken back, because its unit test's false report
+       trips the accumulator's assertion that a report names an aborted pass.
+       The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
        status, never a silent error. The MX scale side channel is outside the
        integer-mode target.

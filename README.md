@@ -33,7 +33,7 @@ One package (`rtl/pkg/abx_cfg_pkg.sv`) defines the builds, selected by a define.
 - Eight (server) or four (edge) split-ring job queues with direct and indirect chains, one to eight D descriptors, chain and command validation, NO_NOTIFY handling, and in-order completion per queue with batched used.idx writes.
 - M/N/K loop nest over 256 x 256 super-tiles in K steps of 512 (server), double-buffered in the scratchpad, with up to three jobs overlapped. A retried pass completes its row block in order, and bias and scale halves are freed on a release from post-processing.
 - MAC cells with separate multiply and accumulate stages for INT8, INT4, E4M3 and MXFP4, a check column computing A x (B row sums), operand and control-tag parity checked where the chains leave the array.
-- A feeder whose control state, including its report of dropped passes, is triplicated with a majority vote or carries SECDED, and four-bit panels stored as row pairs so that INT4 feeds one K pair a cycle in every orientation.
+- A feeder whose control state is triplicated with a majority vote or carries SECDED, and four-bit panels stored as row pairs so that INT4 feeds one K pair a cycle in every orientation.
 - Accumulator lanes with INT32 accumulation and FP32 block folding, checksum compare and one retry of a failed pass, parity on every tile-buffer entry, and FP partial-sum preload under flow control.
 - Post-processing with scale, bias, ReLU or clamp and requantization to INT8, E4M3 or FP32, or raw INT32 output.
 - A 16-bank scratchpad with (72,64) SECDED that folds the line address into the check bits, a scrubber with its own counters and a post-reset clear reported in STATUS.SPAD_READY.
