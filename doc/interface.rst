@@ -577,7 +577,9 @@ queue is disabled, inactive, not resetting and not in needs-reset. CTRL.ENABLE
 reads the same value as STATUS.ENABLED. STATUS.ACTIVE is 1 while the queue has
 an accepted job that is not yet returned or any memory-port transaction
 outstanding. LAST_ERROR holds the code of the queue's latest error-log event,
-whether or not the log had room for it.
+whether or not the log had room for it. A ring fault is in LAST_ERROR by the
+time a STATUS read shows NEEDS_RESET. The jobs that needs-reset aborts are
+logged later, when they are returned, and their codes then replace it.
 
 Queue setup and ring layout
 ---------------------------
@@ -1204,9 +1206,10 @@ free.
      - Event, HEAD and address
    * - 0x01 to 0x17
      - Status code
-     - A job returned with a nonzero status, logged when its used element is
-       written. HEAD is the head index and the address is the status block's
-       faulting address.
+     - A job returned with a nonzero status, logged when the used.idx write
+       that returns it has its B response, so the entry can reach the log a
+       few cycles after used.idx shows in memory. HEAD is the head index and
+       the address is the status block's faulting address.
        A failed status write adds WRITE_ERROR with the status buffer address.
    * - 0x20
      - RING_CORRUPT

@@ -13,7 +13,8 @@ module abx_fv_ras
   localparam int unsigned NQ = NUM_QUEUES;
   localparam int unsigned NC = NUM_CTX;
   localparam int unsigned UNITS = 7;
-  localparam int unsigned RET_W = 4;
+  localparam int unsigned RECS = MAX_JOBS_PER_QUEUE;
+  localparam int unsigned REC_W = $clog2(RECS);
 
   ras_choice_t ch;
   assign ch = i_choice;
@@ -52,6 +53,8 @@ module abx_fv_ras
   logic      [NQ-1:0]      q_cmpl_idle;
   logic      [NQ-1:0]      q_rd_busy;
   logic      [NQ-1:0]      q_wr_busy;
+  logic      [NQ-1:0]      q_done_valid;
+  logic      [NQ-1:0][2:0] q_done_count;
   logic                    quiesce;
   logic                    idle;
   job_t      [NC-1:0]      job;
@@ -91,6 +94,8 @@ module abx_fv_ras
     .i_q_cmpl_idle    (q_cmpl_idle),
     .i_q_rd_busy      (q_rd_busy),
     .i_q_wr_busy      (q_wr_busy),
+    .i_q_done_valid   (q_done_valid),
+    .i_q_done_count   (q_done_count),
     .i_quiesce        (quiesce),
     .o_idle           (idle),
     .i_job            (job),
@@ -143,7 +148,10 @@ module abx_fv_ras
   logic [UNITS-1:0][NC-1:0]   sticky_r;
   logic [NC-1:0]              stored_sent_r;
   logic [NQ-1:0]              fault_sent_r;
-  logic [NQ-1:0][RET_W-1:0]   unret_r;
+  ctx_t [NQ-1:0][RECS-1:0]    rec_ctx_r;
+  logic [NQ-1:0][RECS-1:0]    rec_final_r;
+  logic [NQ-1:0][REC_W-1:0]   rec_rd_r;
+  logic [NQ-1:0][REC_W:0]     rec_count_r;
 
   // Shadow for the properties
   logic [NQ-1:0]              resetting_r;
@@ -175,7 +183,8 @@ module abx_fv_ras
   end
 
   // Allocate a free context for a queue that accepts
-  assign alloc_fire = (&ch.alloc_go) && !busy_r[ch.alloc_ctx] && q_accept_en[ch.alloc_qid];
+  assign alloc_fire = (&ch.alloc_go) && !busy_r[ch.alloc_ctx] && q_accept_en[ch.alloc_qid] &&
+      rec_count_r[ch.alloc_qid] < (REC_W + 1)'(RECS);
   assign ctx_busy = busy_r;
 
   always_comb begin
@@ -237,7 +246,33 @@ module abx_fv_ras
     ring_qerr.code = ch.ring_fault_code ? LOG_RING_CORRUPT : LOG_RING_READ_ERROR;
   end
 
-  // Completion unit: status write errors, used-ring errors, dropped returns
+  // Completion unit: records kept per queue in acceptance order. A return takes the run of
+  // finished records at the head, as one used.idx write does. A dropped return takes the
+  // head alone and never meets a return of its queue.
+  logic [NQ-1:0][2:0] run_len;
+  logic [NQ-1:0]      ret_fire;
+  logic               drop_fire;
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      logic stop;
+      run_len[q] = '0;
+      stop = 1'b0;
+      for (int j = 0; j < RECS; j++) begin
+        if (!stop && (REC_W + 1)'(j) < rec_count_r[q] &&
+            rec_final_r[q][REC_W'(rec_rd_r[q] + REC_W'(j))]) begin
+          run_len[q] = 3'(j + 1);
+        end else begin
+          stop = 1'b1;
+        end
+      end
+      ret_fire[q] = ch.ret_go[q] && run_len[q] != '0;
+      q_done_valid[q] = ret_fire[q];
+      q_done_count[q] = run_len[q];
+    end
+  end
+
+  // Status write errors, used-ring errors, dropped returns
   always_comb begin
     cmpl_qerr_valid = &ch.cmpl_err_go;
     cmpl_qerr = '0;
@@ -247,6 +282,11 @@ module abx_fv_ras
       2'd1: cmpl_qerr.code = LOG_NOT_RETURNED;
       default: cmpl_qerr.code = LOG_RING_WRITE_ERROR;
     endcase
+    if (cmpl_qerr.code == LOG_NOT_RETURNED &&
+        (run_len[ch.cmpl_err_qid] == '0 || ret_fire[ch.cmpl_err_qid])) begin
+      cmpl_qerr_valid = 1'b0;
+    end
+    drop_fire = cmpl_qerr_valid && cmpl_qerr.code == LOG_NOT_RETURNED;
   end
 
   // Records of a queue: one per busy context, then finished ones until returned
@@ -258,7 +298,7 @@ module abx_fv_ras
       end
     end
     for (int q = 0; q < NQ; q++) begin
-      q_cmpl_idle[q] = !owned[q] && unret_r[q] == '0 && !ch.cmpl_busy[q];
+      q_cmpl_idle[q] = !owned[q] && rec_count_r[q] == '0 && !ch.cmpl_busy[q];
       quiet[q] = q_cmpl_idle[q] && q_ring_idle[q] && !q_rd_busy[q] && !q_wr_busy[q];
     end
   end
@@ -273,7 +313,10 @@ module abx_fv_ras
       sticky_r <= '0;
       stored_sent_r <= '0;
       fault_sent_r <= '0;
-      unret_r <= '0;
+      rec_ctx_r <= '0;
+      rec_final_r <= '0;
+      rec_rd_r <= '0;
+      rec_count_r <= '0;
       resetting_r <= '0;
       kill_prev_r <= '0;
       busy_prev_r <= '0;
@@ -303,8 +346,28 @@ module abx_fv_ras
         if (q_reset_req[q]) begin
           resetting_r[q] <= 1'b1;
         end
-        unret_r[q] <= unret_r[q] + RET_W'(final_valid && qid_r[final_res.ctx] == qid_t'(q)) -
-            RET_W'(ch.ret_go[q] && unret_r[q] != '0);
+
+        // Keep the completion records: push, finish, return or drop
+        begin
+          logic push;
+          logic [REC_W:0] pop;
+          push = alloc_fire && ch.alloc_qid == qid_t'(q);
+          pop = ret_fire[q] ? (REC_W + 1)'(run_len[q]) :
+              (REC_W + 1)'(drop_fire && ch.cmpl_err_qid == qid_t'(q));
+          if (push) begin
+            rec_ctx_r[q][REC_W'(rec_rd_r[q] + REC_W'(rec_count_r[q]))] <= ch.alloc_ctx;
+            rec_final_r[q][REC_W'(rec_rd_r[q] + REC_W'(rec_count_r[q]))] <= 1'b0;
+          end
+          for (int i = 0; i < RECS; i++) begin
+            if (final_valid && qid_r[final_res.ctx] == qid_t'(q) &&
+                (REC_W + 1)'(REC_W'(REC_W'(i) - rec_rd_r[q])) < rec_count_r[q] &&
+                !rec_final_r[q][i] && rec_ctx_r[q][i] == final_res.ctx) begin
+              rec_final_r[q][i] <= 1'b1;
+            end
+          end
+          rec_rd_r[q] <= rec_rd_r[q] + REC_W'(pop);
+          rec_count_r[q] <= rec_count_r[q] + (REC_W + 1)'(push) - pop;
+        end
       end
       if (alloc_fire) begin
         busy_r[ch.alloc_ctx] <= 1'b1;
@@ -452,6 +515,8 @@ module abx_fv_ras
   int unsigned n_abort;
   int unsigned n_final;
   int unsigned n_fault;
+  int unsigned n_return;
+  int unsigned n_drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -459,17 +524,21 @@ module abx_fv_ras
       n_abort <= 0;
       n_final <= 0;
       n_fault <= 0;
+      n_return <= 0;
+      n_drop <= 0;
     end else begin
       n_clear <= n_clear + $countones(q_clear);
       n_abort <= n_abort + $countones(ctx_abort & ~abort_prev_r);
       n_final <= n_final + 32'(final_valid);
       n_fault <= n_fault + $countones(q_error);
+      n_return <= n_return + $countones(ret_fire);
+      n_drop <= n_drop + 32'(drop_fire);
     end
   end
 
   final begin
-    $display("events: %0d finals, %0d aborts, %0d needs-reset entries, %0d reset ends",
-             n_final, n_abort, n_fault, n_clear);
+    $display("events: %0d finals, %0d aborts, %0d needs-reset entries, %0d reset ends, %0d returns, %0d dropped returns",
+             n_final, n_abort, n_fault, n_clear, n_return, n_drop);
   end
 `endif
 

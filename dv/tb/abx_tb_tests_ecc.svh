@@ -159,7 +159,11 @@ task automatic test_top_spad_double_bit();
                        "%s: status %h, expected POISON", job.name, job.status[0]));
   read_ecc(corrected, uncorrectable);
   abx_tb_report::check(uncorrectable > 0, "ECC_UNCORRECTABLE did not grow");
-  read_error_log(entries);
+  // Poll the log, because the entry follows the used.idx B response
+  for (int poll = 0; poll < 40 && find_log(entries, ABX_ST_POISON, 0) < 0; poll++) begin
+    if (poll > 0) wait_cycles(25);
+    read_error_log(entries);
+  end
   abx_tb_report::check(find_log(entries, ABX_ST_POISON, 0) >= 0, $sformatf(
                        "no POISON entry of queue 0 in the error log:%s", log_text(entries)));
 

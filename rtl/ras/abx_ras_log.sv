@@ -19,7 +19,8 @@ module abx_ras_log
     input  logic                           i_cmpl_qerr_valid,
     input  q_err_t                         i_cmpl_qerr,
     input  logic     [NUM_QUEUES-1:0]      i_clear,
-    input  logic     [NUM_QUEUES-1:0]      i_release_held,
+    input  logic     [NUM_QUEUES-1:0]      i_done_valid,
+    input  logic     [NUM_QUEUES-1:0][2:0] i_done_count,
     output logic                           o_log_valid,
     input  logic                           i_log_ready,
     output err_log_t                       o_log,
@@ -68,15 +69,17 @@ module abx_ras_log
 
   assign alloc_qid = i_alloc_qid[alloc_ctx];
 
-  // After a used-ring failure the completion unit holds its records until the queue reset
-  // retries them, and logs each one it then drops as not returned. Failed entries wait
-  // here meanwhile: one named by a not-returned event is dropped, and the rest are logged
-  // once the reset has emptied the completion unit.
-  logic [NUM_QUEUES-1:0] used_failed_r;
-  logic [NUM_QUEUES-1:0] held;
+  // A job entry is logged when its used element is written, so heads leave only as the
+  // completion unit returns them. The completion unit returns records in the same order,
+  // and drops each one it cannot return with a not-returned event, which replaces the
+  // entry. Returns and drops are counted, and a drop always follows the returns before it.
+  logic [NUM_QUEUES-1:0][SLOT_W:0] returned_r;
+  logic [NUM_QUEUES-1:0][SLOT_W:0] dropped_r;
   logic [NUM_QUEUES-1:0] not_returned;
+  logic [NUM_QUEUES-1:0] has_return;
+  logic [NUM_QUEUES-1:0] has_drop;
 
-  // Heads that are final: clean ones leave at once, failed ones queue for the log
+  // Returned heads: clean and dropped ones leave quietly, failed ones queue for the log
   logic [NUM_QUEUES-1:0] head_final;
   logic [NUM_QUEUES-1:0] head_fail;
   logic [NUM_QUEUES-1:0] quiet_pop;
@@ -92,13 +95,14 @@ module abx_ras_log
   logic job_take;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
-    assign held[q] = used_failed_r[q] && !i_release_held[q];
     assign head_final[q] = count_r[q] != '0 && final_r[q][rd_ptr_r[q]];
     assign head_fail[q] = fail_r[q][rd_ptr_r[q]];
     assign not_returned[q] = i_cmpl_qerr_valid && i_cmpl_qerr.qid == qid_t'(q) &&
-        i_cmpl_qerr.code == LOG_NOT_RETURNED && i_cmpl_qerr.head == head_r[q][rd_ptr_r[q]];
-    assign quiet_pop[q] = head_final[q] && (!head_fail[q] || not_returned[q]);
-    assign emit_req[q] = head_final[q] && head_fail[q] && !not_returned[q] && !held[q];
+        i_cmpl_qerr.code == LOG_NOT_RETURNED;
+    assign has_return[q] = returned_r[q] != '0;
+    assign has_drop[q] = !has_return[q] && dropped_r[q] != '0;
+    assign quiet_pop[q] = head_final[q] && ((has_return[q] && !head_fail[q]) || has_drop[q]);
+    assign emit_req[q] = head_final[q] && head_fail[q] && has_return[q];
     assign pop[q] = quiet_pop[q] || (emit_go && emit_grant[q]);
   end
 
@@ -133,15 +137,19 @@ module abx_ras_log
       job_valid_r <= 1'b0;
       job_qid_r <= '0;
       job_head_r <= '0;
-      used_failed_r <= '0;
+      returned_r <= '0;
+      dropped_r <= '0;
       head_r <= '0;
     end else begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         if (i_clear[q]) begin
-          used_failed_r[q] <= 1'b0;
-        end else if (i_cmpl_qerr_valid && i_cmpl_qerr.qid == qid_t'(q) &&
-                     i_cmpl_qerr.code == LOG_RING_WRITE_ERROR) begin
-          used_failed_r[q] <= 1'b1;
+          returned_r[q] <= '0;
+          dropped_r[q]  <= '0;
+        end else begin
+          returned_r[q] <= returned_r[q] + (SLOT_W + 1)'(i_done_valid[q] ? i_done_count[q] : 3'd0) -
+              (SLOT_W + 1)'(pop[q] && has_return[q]);
+          dropped_r[q] <= dropped_r[q] + (SLOT_W + 1)'(not_returned[q]) -
+              (SLOT_W + 1)'(pop[q] && has_drop[q]);
         end
         count_r[q] <= count_r[q] + (SLOT_W + 1)'(alloc_valid && alloc_qid == qid_t'(q)) -
             (SLOT_W + 1)'(pop[q]);
@@ -285,7 +293,9 @@ module abx_ras_log
   assign o_log_valid = out_valid_r;
   assign o_log = out_r;
 
-  // Latest logged code per queue
+  // Latest code per queue. Queue faults are taken as they arrive, so that STATUS never shows
+  // NEEDS_RESET beside an older code while the log holds the fault behind other entries. A
+  // fault that arrives with a job entry of its queue wins, because it follows that entry.
   logic [NUM_QUEUES-1:0][7:0] last_error_r;
 
   always_ff @(posedge i_clk) begin
@@ -295,8 +305,12 @@ module abx_ras_log
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         if (i_clear[q]) begin
           last_error_r[q] <= '0;
-        end else if (out_valid_r && i_log_ready && out_r.qid == qid_t'(q)) begin
-          last_error_r[q] <= out_r.code;
+        end else if (i_ring_qerr_valid && i_ring_qerr.qid == qid_t'(q)) begin
+          last_error_r[q] <= i_ring_qerr.code;
+        end else if (i_cmpl_qerr_valid && i_cmpl_qerr.qid == qid_t'(q)) begin
+          last_error_r[q] <= i_cmpl_qerr.code;
+        end else if (job_take && job_qid_r == qid_t'(q)) begin
+          last_error_r[q] <= job_entry.code;
         end
       end
     end
@@ -322,6 +336,11 @@ module abx_ras_log
   // A final always has its slot, not yet final
   assert property (i_final_valid |-> count_r[i_final_qid] != '0 &&
                    !final_r[i_final_qid][slot_of_ctx_r[i_final_ctx]]);
+  // Heads leave only as they are returned or dropped, and never ahead of their final
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_return_check
+    assert property ({1'b0, returned_r[q]} + {1'b0, dropped_r[q]} <= {1'b0, count_r[q]});
+    assert property (has_return[q] || has_drop[q] |-> head_final[q]);
+  end
   // Fault events always find room
   assert property (i_ring_qerr_valid |-> ring_fault_room);
   assert property (i_cmpl_qerr_valid |-> cmpl_fault_room);

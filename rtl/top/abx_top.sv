@@ -309,6 +309,8 @@ module abx_top
     .i_q_cmpl_idle      (q_cmpl_idle),
     .i_q_rd_busy        (q_rd_busy),
     .i_q_wr_busy        (q_wr_busy),
+    .i_q_done_valid     (q_done_valid),
+    .i_q_done_count     (q_done_count),
     .i_quiesce          (quiesce),
     .o_idle             (idle),
     .i_job              (job),

@@ -561,6 +561,48 @@ task automatic test_ring_fault();
   end_test();
 endtask
 
+// A queue fault shows its code in LAST_ERROR no later than NEEDS_RESET, even behind a
+// stalled log
+task automatic test_fault_code_with_status();
+  int q = 3 % NQ;
+  int waited = 0;
+  int logged = 0;
+  longint unsigned at;
+  begin_test("fault_code_with_status");
+  block_reset();
+  enable_queue(q);
+  log_ready_pct = 0;
+  step(5);
+  inj_ring_qerr_value = '{
+      qid: qid_t'(q),
+      head: 16'h0,
+      code: LOG_RING_READ_ERROR,
+      addr: 64'h7180
+  };
+  inj_ring_qerr = 1;
+  while (q_status[q].state != QS_NEEDS_RESET && waited < 10) begin
+    step();
+    waited++;
+  end
+  check(q_status[q].state == QS_NEEDS_RESET, "ring read error: needs-reset");
+  check(q_status[q].last_error == 8'(LOG_RING_READ_ERROR), $sformatf(
+        "LAST_ERROR %h when NEEDS_RESET shows", q_status[q].last_error));
+  step(20);
+  check(log_seen.size() == 0, "the stalled log holds the entry");
+  check(q_status[q].last_error == 8'(LOG_RING_READ_ERROR), "LAST_ERROR held while the log stalls");
+  log_ready_pct = 100;
+  step(20);
+  foreach (log_seen[k]) begin
+    if (log_seen[k].code == LOG_RING_READ_ERROR && int'(log_seen[k].qid) == q) logged++;
+  end
+  check(logged == 1, $sformatf("fault logged %0d times", logged));
+  request_reset(q);
+  wait_clear(q, 2000, at);
+  step();
+  check(q_status[q].last_error == 8'h00, "LAST_ERROR cleared by the reset");
+  end_test();
+endtask
+
 // Retries and a slow log
 task automatic test_log_sources();
   int sent = 0;

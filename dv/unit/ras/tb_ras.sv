@@ -47,6 +47,8 @@ module tb_ras;
   logic [NQ-1:0] q_cmpl_idle;
   logic [NQ-1:0] q_rd_busy;
   logic [NQ-1:0] q_wr_busy;
+  logic [NQ-1:0] q_done_valid = '0;
+  logic [NQ-1:0][2:0] q_done_count = '0;
   logic quiesce = 1'b0;
   logic idle;
   job_t [NC-1:0] job = '0;
@@ -88,6 +90,8 @@ module tb_ras;
       .i_q_cmpl_idle    (q_cmpl_idle),
       .i_q_rd_busy      (q_rd_busy),
       .i_q_wr_busy      (q_wr_busy),
+      .i_q_done_valid   (q_done_valid),
+      .i_q_done_count   (q_done_count),
       .i_quiesce        (quiesce),
       .o_idle           (idle),
       .i_job            (job),
@@ -375,6 +379,8 @@ module tb_ras;
     stored_valid = 1'b0;
     ring_qerr_valid = 1'b0;
     cmpl_qerr_valid = 1'b0;
+    q_done_valid = '0;
+    q_done_count = '0;
 
     // Requested pulses
     for (int u = 0; u < UNITS; u++) begin
@@ -592,6 +598,8 @@ module tb_ras;
           };
         end else begin
           returned[q].push_back(records[q].pop_front());
+          q_done_valid[q] = 1'b1;
+          q_done_count[q] = 3'd1;
         end
       end
       q_cmpl_idle[q] = cmpl_write_until[q] == 0 && records[q].size() == 0;
@@ -771,27 +779,23 @@ module tb_ras;
     end
   endfunction
 
-  // Failed jobs of one queue in acceptance order must match the log. A job dropped as not
-  // returned after a used-ring failure has no entry of its own, unless its turn in the log
-  // came before the failure; near the failure either is accepted.
+  // Failed jobs of one queue in acceptance order must match the log. A job is logged when
+  // it is returned, so a job dropped as not returned after a used-ring failure has no entry
+  // of its own.
   task automatic check_job_log(int q);
     err_log_t entries[$];
     int ids[$];
     int k = 0;
-    longint unsigned turn = 0;
     job_log_of(q, entries);
     foreach (jobs[id]) if (jobs[id].q == q) ids.push_back(id);
     ids.sort();
     foreach (ids[i]) begin
       job_rec_t r = jobs[ids[i]];
       bit must;
-      bit may;
-      if (r.final_cycle > turn) turn = r.final_cycle;
       if (!r.finalised || r.result.code == ST_OK) continue;
-      must = !r.not_returned || turn + 40 < r.ring_fail_cycle;
-      may  = !must && turn < r.ring_fail_cycle;
+      must = !r.not_returned;
       if (k < entries.size() && entries[k].code == 8'(r.result.code) && entries[k].head == r.head &&
-          entries[k].addr == r.result.fault_addr && (must || may)) begin
+          entries[k].addr == r.result.fault_addr && must) begin
         k++;
       end else begin
         check(!must, $sformatf(
@@ -841,6 +845,7 @@ module tb_ras;
     test_queue_reset();
     test_needs_reset();
     test_ring_fault();
+    test_fault_code_with_status();
     test_log_sources();
     test_reused_context();
     test_two_faulted_queues();
