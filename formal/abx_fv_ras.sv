@@ -227,11 +227,12 @@ module abx_fv_ras
       !stored_sent_r[ch.stored_ctx];
   assign stored_ctx = ch.stored_ctx;
 
-  // The ring raises one fault per queue until the queue is cleared
+  // The ring raises one fault per queue until the queue is cleared, and none while the
+  // queue resets, because a reset ends only with no read of the queue outstanding
   always_comb begin
     fault_pick = '0;
     for (int q = NQ - 1; q >= 0; q--) begin
-      if ((&ch.ring_fault_go[q]) && !fault_sent_r[q]) begin
+      if ((&ch.ring_fault_go[q]) && !fault_sent_r[q] && !q_stop[q] && !q_clear[q]) begin
         fault_pick = '0;
         fault_pick[q] = 1'b1;
       end

@@ -1385,6 +1385,9 @@ task automatic test_top_register_races();
   qwrite(1, ABX_Q_CTRL, ABX_Q_CTRL_RESET);
   wait_qstatus(1, 32'h3F, 32'(ABX_Q_STATUS_RESET_DONE), "reset done", value, 50_000);
   quiet_since = cycle;
+
+  // Keep only the entries logged from here on, which must be none
+  entries.delete();
   read_error_log(entries);
 
   // A slow avail.idx read keeps queue 2 resetting

@@ -88,6 +88,31 @@ module abx_csr_log
   assert property (SUM_W'($countones(i_valid)) == taken + SUM_W'(dropped));
   // A full log takes nothing, even beside a pop
   assert property (count_r == COUNT_W'(DEPTH) |-> taken == '0);
+
+  // Mark the slots that hold an entry not yet popped
+  logic [DEPTH-1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      for (int i = 0; i < INPUTS; i++) begin
+        if (take[i]) begin
+          live_r[slot[i]] <= 1'b1;
+        end
+      end
+      if (pop) begin
+        live_r[read_ptr_r] <= 1'b0;
+      end
+    end
+  end
+
+  // A popped entry is never shown again, and a placed one never overwrites a live one
+  assert property (o_valid |-> live_r[read_ptr_r]);
+  assert property ($countones(live_r) == int'(count_r));
+  for (genvar i = 0; i < INPUTS; i++) begin : g_place_check
+    assert property (take[i] |-> !live_r[slot[i]]);
+  end
 `endif
 
 endmodule : abx_csr_log

@@ -346,6 +346,43 @@ module abx_ras_log
   assert property (i_cmpl_qerr_valid |-> cmpl_fault_room);
   // The output holds until taken
   assert property (o_log_valid && !i_log_ready |=> o_log_valid && $stable(o_log));
+
+  // Note every ring fault of a queue, as it arrives and as it is logged, until its reset ends
+  logic [NUM_QUEUES-1:0] ring_fault_seen_r;
+  logic [NUM_QUEUES-1:0] ring_fault_logged_r;
+  logic out_ring_fault;
+
+  assign out_ring_fault = o_log_valid && i_log_ready &&
+      (o_log.code == LOG_RING_CORRUPT || o_log.code == LOG_RING_READ_ERROR);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_fault_seen_r   <= '0;
+      ring_fault_logged_r <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (i_clear[q]) begin
+          ring_fault_seen_r[q]   <= 1'b0;
+          ring_fault_logged_r[q] <= 1'b0;
+        end else begin
+          if (i_ring_qerr_valid && i_ring_qerr.qid == qid_t'(q)) begin
+            ring_fault_seen_r[q] <= 1'b1;
+          end
+          if (out_ring_fault && o_log.qid == qid_t'(q)) begin
+            ring_fault_logged_r[q] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A queue raises and logs at most one ring fault between two resets
+  assert property (i_ring_qerr_valid |-> !ring_fault_seen_r[i_ring_qerr.qid]);
+  assert property (out_ring_fault |-> !ring_fault_logged_r[o_log.qid]);
+  // A reset ends only after its queue's ring fault has left for the register log
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fault_check
+    assert property (i_clear[q] |-> ring_fault_seen_r[q] == ring_fault_logged_r[q]);
+  end
 `endif
 
 endmodule : abx_ras_log
