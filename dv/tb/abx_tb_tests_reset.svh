@@ -825,6 +825,77 @@ task automatic test_top_budget_expiry();
   finish_rings(100_000);
 endtask
 
+// A first load stalled in memory is timed out by the budget, and the queue goes on
+task automatic test_top_budget_stalled_load();
+  abx_ring_drv ring;
+  abx_job job;
+  abx_job returned[$];
+  int unsigned reads_from;
+  longint unsigned first_ar;
+  longint unsigned last_ar;
+  bit [31:0] used;
+  int unsigned budget = 4;
+  build_env();
+  dut_memory();
+  u_mem.cfg.reorder = 0;
+  ring = rings[0];
+  ring.setup(8);
+  ring.honor_no_notify = 0;
+
+  // Post a job whose reads answer long after its budget has run out
+  u_mem.cfg.set_fixed_latency(4000);
+  reads_from = u_mem.log.reads.size();
+  job = gemm_job("stalled_load", 2 * abx_cfg_pkg::ARRAY_ROWS, abx_cfg_pkg::ARRAY_COLS,
+                 abx_cfg_pkg::K_STEP);
+  job.cmd.budget = budget;
+  place_operands(job);
+  ring.build(job);
+  ring.post(job);
+  ring.notify(1);
+  drain_returns(ring, 0, returned, 200_000, ABX_ST_BUDGET);
+  if (ring.pending.size() != 0) begin
+    abx_tb_report::error($sformatf("the stalled job did not return, %s", mem_state()));
+    return;
+  end
+  wait_block_idle("stalled load");
+
+  // Check the status, the cycles charged and that no read was issued after the budget
+  used = {job.status[7], job.status[6], job.status[5], job.status[4]};
+  abx_tb_report::check(job.status[0] == ABX_ST_BUDGET && used == budget, $sformatf(
+                       "stalled first load with budget %0d: code %h, cycles used %0d",
+                       budget,
+                       job.status[0],
+                       used
+                       ));
+  first_ar = 0;
+  last_ar = 0;
+  for (int unsigned i = reads_from; i < u_mem.log.reads.size(); i++) begin
+    abx_axi_rlog read = u_mem.log.reads[i];
+    if (read.id != NUM_QUEUES) continue;
+    if (first_ar == 0 || read.ar_cycle < first_ar) first_ar = read.ar_cycle;
+    if (read.ar_cycle > last_ar) last_ar = read.ar_cycle;
+  end
+  abx_tb_report::check(first_ar != 0, "the stalled job issued no operand read");
+  abx_tb_report::check(last_ar <= first_ar + 256 * budget + 32, $sformatf(
+                       "operand read at cycle %0d, budget from cycle %0d ends by %0d",
+                       last_ar,
+                       first_ar,
+                       first_ar + 256 * budget + 32
+                       ));
+
+  // Post a job without a budget at normal latency: it must finish bit-exact
+  u_mem.cfg.set_fixed_latency(60);
+  job = gemm_job("after_stall", abx_cfg_pkg::ARRAY_ROWS, abx_cfg_pkg::ARRAY_COLS, 40);
+  place_operands(job);
+  ring.build(job);
+  ring.post(job);
+  ring.notify(1);
+  drain_returns(ring, 0, returned, 200_000);
+  abx_tb_report::check(ring.pending.size() == 0 && job.status[0] == ABX_ST_OK, $sformatf(
+                       "job after the stalled one: code %h", job.status[0]));
+  finish_rings(100_000);
+endtask
+
 // Queue reset while a slow avail.idx read is out: done only after it returns, and never reused
 task automatic test_top_queue_reset_stale_read();
   abx_ring_drv ring;

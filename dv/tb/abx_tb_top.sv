@@ -442,6 +442,7 @@ module abx_tb_top;
   `ABX_TB_TEST(top_reset_block_alone)
   `ABX_TB_TEST(top_access_first_cycle_after_reset)
   `ABX_TB_TEST(top_budget_expiry)
+  `ABX_TB_TEST(top_budget_stalled_load)
   `ABX_TB_TEST(top_queue_reset_stale_read)
   `ABX_TB_TEST(top_fp_drain_spacing)
   `ABX_TB_TEST(top_four_bit_padding)
