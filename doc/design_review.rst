@@ -179,5 +179,5 @@ still fail.
      - The count starts at the job's first operand request and pauses while
        the job is loaded and waits only for another job's passes to leave the
        array. The specification states the tolerance a testbench allows.
-     - top_budget_expiry, top_budget_shared; a stalled first load is not
-       tested on its own
+     - top_budget_expiry, top_budget_shared, top_budget_stalled_load (a
+       first load whose reads answer after the budget has run out)
