@@ -44,49 +44,15 @@ module abx_tb_cover #(
     input logic [NUM_QUEUES-1:0] i_irq
 );
 
-  // Limits, status codes, log codes and format fields of the specification
+  import abx_tb_regs_pkg::*;
+
+  // Port limits of the specification
   localparam int unsigned MAX_READS = 64;
   localparam int unsigned MAX_WRITES = 32;
-  localparam int unsigned NUM_CTX = 8;
-  localparam int unsigned CTX_W = 3;
-  localparam int unsigned MAX_JOBS = 4;
+  localparam int unsigned NUM_CTX = ABX_CONTEXTS;
+  localparam int unsigned CTX_W = $clog2(NUM_CTX);
   localparam int unsigned COUNT_W = 8;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  localparam logic [7:0] ST_OK = 8'h00;
-  localparam logic [7:0] ST_ABORTED = 8'h01;
-  localparam logic [7:0] ST_BUDGET = 8'h02;
-  localparam logic [7:0] ST_CHECKSUM = 8'h03;
-  localparam logic [7:0] ST_POISON = 8'h04;
-  localparam logic [7:0] ST_READ_ERROR = 8'h05;
-  localparam logic [7:0] ST_WRITE_ERROR = 8'h06;
-  localparam logic [7:0] ST_CHAIN_INDEX = 8'h10;
-  localparam logic [7:0] ST_CHAIN_LENGTH = 8'h11;
-  localparam logic [7:0] ST_CHAIN_INDIRECT = 8'h12;
-  localparam logic [7:0] ST_CHAIN_DIRECTION = 8'h13;
-  localparam logic [7:0] ST_CHAIN_SHORT = 8'h14;
-  localparam logic [7:0] ST_CHAIN_DBUF = 8'h15;
-  localparam logic [7:0] ST_CMD_ALIGN = 8'h16;
-  localparam logic [7:0] ST_CMD_INVALID = 8'h17;
-
-  localparam logic [7:0] LOG_RING_CORRUPT = 8'h20;
-  localparam logic [7:0] LOG_RING_READ_ERROR = 8'h21;
-  localparam logic [7:0] LOG_RING_WRITE_ERROR = 8'h22;
-  localparam logic [7:0] LOG_ENABLE_FAILED = 8'h23;
-  localparam logic [7:0] LOG_REG_LOCKED = 8'h24;
-  localparam logic [7:0] LOG_STRAY_RESPONSE = 8'h25;
-  localparam logic [7:0] LOG_NOT_RETURNED = 8'h26;
-
-  localparam logic [1:0] FMT_INT8 = 2'd0;
-  localparam logic [1:0] FMT_INT4 = 2'd1;
-  localparam logic [1:0] FMT_E4M3 = 2'd2;
-  localparam logic [1:0] FMT_MXFP4 = 2'd3;
-  localparam logic [1:0] OUT_INT32 = 2'd0;
-  localparam logic [1:0] OUT_INT8 = 2'd1;
-  localparam logic [1:0] OUT_E4M3 = 2'd2;
-  localparam logic [1:0] OUT_FP32 = 2'd3;
-  localparam logic [1:0] ACT_RELU = 2'd1;
-  localparam logic [1:0] ACT_CLAMP = 2'd2;
 
   // Internal views, named after the top-level wires
   logic [NUM_QUEUES-1:0] q_reset_req;
@@ -161,17 +127,17 @@ module abx_tb_cover #(
   assign fin_retries = abx_tb_top.u_dut.final_result.retries;
   assign fin_fmt = abx_tb_top.u_dut.job[fin_ctx].cmd.fmt;
   assign fin_k = abx_tb_top.u_dut.job[fin_ctx].cmd.k;
-  assign fin_ok = final_valid && fin_code == ST_OK;
+  assign fin_ok = final_valid && fin_code == 8'(ABX_ST_OK);
 
   logic [1:0] fin_in;
   logic [1:0] fin_orient;
   logic [1:0] fin_out;
   logic [1:0] fin_act;
 
-  assign fin_in = fin_fmt[1:0];
-  assign fin_orient = {fin_fmt[2], fin_fmt[3]};
-  assign fin_out = fin_fmt[5:4];
-  assign fin_act = fin_fmt[7:6];
+  assign fin_in = 2'((fin_fmt & 16'(ABX_FMT_IN_MASK)) >> ABX_FMT_IN_SHIFT);
+  assign fin_orient = {|(fin_fmt & 16'(ABX_FMT_A_TRANS)), |(fin_fmt & 16'(ABX_FMT_B_TRANS))};
+  assign fin_out = 2'((fin_fmt & 16'(ABX_FMT_OUT_MASK)) >> ABX_FMT_OUT_SHIFT);
+  assign fin_act = 2'((fin_fmt & 16'(ABX_FMT_ACT_MASK)) >> ABX_FMT_ACT_SHIFT);
 
   // Track write bursts whose W beats are not all sent
   logic [USER_W-1:0] w_queue[$];
@@ -243,9 +209,9 @@ module abx_tb_cover #(
   end
 
   // Log events of the cycle by code
-  function automatic logic log_event(logic [7:0] code);
+  function automatic logic log_event(longint unsigned code);
     for (int i = 0; i < 4; i++) begin
-      if (log_in_valid[i] && log_in_code[i] == code) return 1'b1;
+      if (log_in_valid[i] && log_in_code[i] == 8'(code)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -276,109 +242,108 @@ module abx_tb_cover #(
       avail_wrap[q] = last_avail_prev[q] == 16'hFFFF && q_last_avail[q] == 16'h0000 && !q_clear[q];
       used_wrap[q] = used_idx_prev[q] == 16'hFFFF && q_used_idx[q] == 16'h0000 && !q_clear[q];
       needs_reset_entry[q] = q_needs_reset[q] && !needs_reset_prev[q];
-      four_jobs[q] = q_last_avail[q] - q_used_idx[q] == 16'(MAX_JOBS);
+      four_jobs[q] = q_last_avail[q] - q_used_idx[q] == 16'(ABX_QUEUE_MAX_ACCEPTED);
       indirect_dispatch[q] = disp_valid[q] && disp_take[q] && ctx_indirect[disp_ctx[q]];
     end
   end
+
+  // Match the finished job against package codes and formats
+  function automatic logic finished(longint unsigned code);
+    return final_valid && fin_code == 8'(code);
+  endfunction
+
+  function automatic logic finished_detail(longint unsigned code, int unsigned detail);
+    return final_valid && fin_code == 8'(code) && fin_detail == 8'(detail);
+  endfunction
+
+  function automatic logic ok_orient(longint unsigned in_format, int unsigned orient);
+    return fin_ok && fin_in == 2'(in_format) && fin_orient == 2'(orient);
+  endfunction
+
+  function automatic logic ok_convert(longint unsigned in_format, longint unsigned out_format);
+    return fin_ok && fin_in == 2'(in_format) && fin_out == 2'(out_format);
+  endfunction
 
   default clocking cb @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
 
   // Status codes
-  cp_status_ok : cover property (final_valid && fin_code == ST_OK);
-  cp_status_aborted : cover property (final_valid && fin_code == ST_ABORTED);
-  cp_status_budget : cover property (final_valid && fin_code == ST_BUDGET);
-  cp_status_checksum_retry : cover property (final_valid && fin_code == ST_CHECKSUM &&
-                                             fin_detail == 8'd1);
-  cp_status_checksum_parity : cover property (final_valid && fin_code == ST_CHECKSUM &&
-                                              fin_detail == 8'd2);
-  cp_status_poison : cover property (final_valid && fin_code == ST_POISON);
-  cp_status_read_error_cmd : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                             fin_detail == 8'd1);
-  cp_status_read_error_a : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                           fin_detail == 8'd2);
-  cp_status_read_error_b : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                           fin_detail == 8'd3);
-  cp_status_read_error_a_scale : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                                 fin_detail == 8'd4);
-  cp_status_read_error_b_scale : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                                 fin_detail == 8'd5);
-  cp_status_read_error_bias : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                              fin_detail == 8'd6);
-  cp_status_read_error_scale : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                               fin_detail == 8'd7);
-  cp_status_read_error_table : cover property (final_valid && fin_code == ST_READ_ERROR &&
-                                               fin_detail == 8'd8);
-  cp_status_write_error : cover property (final_valid && fin_code == ST_WRITE_ERROR);
-  cp_status_chain_index : cover property (final_valid && fin_code == ST_CHAIN_INDEX);
-  cp_status_chain_length : cover property (final_valid && fin_code == ST_CHAIN_LENGTH);
-  cp_status_chain_indirect : cover property (final_valid && fin_code == ST_CHAIN_INDIRECT);
-  cp_status_chain_direction : cover property (final_valid && fin_code == ST_CHAIN_DIRECTION);
-  cp_status_chain_short : cover property (final_valid && fin_code == ST_CHAIN_SHORT);
-  cp_status_chain_dbuf : cover property (final_valid && fin_code == ST_CHAIN_DBUF);
-  cp_status_cmd_align : cover property (final_valid && fin_code == ST_CMD_ALIGN);
-  cp_status_cmd_invalid_zero : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                               fin_detail == 8'd1);
-  cp_status_cmd_invalid_reserved : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                                   fin_detail == 8'd2);
-  cp_status_cmd_invalid_act : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                              fin_detail == 8'd4);
-  cp_status_cmd_invalid_int32 : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                                fin_detail == 8'd5);
-  cp_status_cmd_invalid_lda : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                              fin_detail == 8'd6);
-  cp_status_cmd_invalid_ldb : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                              fin_detail == 8'd7);
-  cp_status_cmd_invalid_ldd : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                              fin_detail == 8'd8);
-  cp_status_cmd_invalid_odd : cover property (final_valid && fin_code == ST_CMD_INVALID &&
-                                              fin_detail == 8'd9);
+  cp_status_ok : cover property (finished(ABX_ST_OK));
+  cp_status_aborted : cover property (finished(ABX_ST_ABORTED));
+  cp_status_budget : cover property (finished(ABX_ST_BUDGET));
+  cp_status_checksum_retry : cover property (finished_detail(ABX_ST_CHECKSUM, 1));
+  cp_status_checksum_parity : cover property (finished_detail(ABX_ST_CHECKSUM, 2));
+  cp_status_poison : cover property (finished(ABX_ST_POISON));
+  cp_status_read_error_cmd : cover property (finished_detail(ABX_ST_READ_ERROR, 1));
+  cp_status_read_error_a : cover property (finished_detail(ABX_ST_READ_ERROR, 2));
+  cp_status_read_error_b : cover property (finished_detail(ABX_ST_READ_ERROR, 3));
+  cp_status_read_error_a_scale : cover property (finished_detail(ABX_ST_READ_ERROR, 4));
+  cp_status_read_error_b_scale : cover property (finished_detail(ABX_ST_READ_ERROR, 5));
+  cp_status_read_error_bias : cover property (finished_detail(ABX_ST_READ_ERROR, 6));
+  cp_status_read_error_scale : cover property (finished_detail(ABX_ST_READ_ERROR, 7));
+  cp_status_read_error_table : cover property (finished_detail(ABX_ST_READ_ERROR, 8));
+  cp_status_write_error : cover property (finished(ABX_ST_WRITE_ERROR));
+  cp_status_chain_index : cover property (finished(ABX_ST_CHAIN_INDEX));
+  cp_status_chain_length : cover property (finished(ABX_ST_CHAIN_LENGTH));
+  cp_status_chain_indirect : cover property (finished(ABX_ST_CHAIN_INDIRECT));
+  cp_status_chain_direction : cover property (finished(ABX_ST_CHAIN_DIRECTION));
+  cp_status_chain_short : cover property (finished(ABX_ST_CHAIN_SHORT));
+  cp_status_chain_dbuf : cover property (finished(ABX_ST_CHAIN_DBUF));
+  cp_status_cmd_align : cover property (finished(ABX_ST_CMD_ALIGN));
+  cp_status_cmd_invalid_zero : cover property (finished_detail(ABX_ST_CMD_INVALID, 1));
+  cp_status_cmd_invalid_reserved : cover property (finished_detail(ABX_ST_CMD_INVALID, 2));
+  cp_status_cmd_invalid_act : cover property (finished_detail(ABX_ST_CMD_INVALID, 4));
+  cp_status_cmd_invalid_int32 : cover property (finished_detail(ABX_ST_CMD_INVALID, 5));
+  cp_status_cmd_invalid_lda : cover property (finished_detail(ABX_ST_CMD_INVALID, 6));
+  cp_status_cmd_invalid_ldb : cover property (finished_detail(ABX_ST_CMD_INVALID, 7));
+  cp_status_cmd_invalid_ldd : cover property (finished_detail(ABX_ST_CMD_INVALID, 8));
+  cp_status_cmd_invalid_odd : cover property (finished_detail(ABX_ST_CMD_INVALID, 9));
 
   // Input formats and transposes of jobs that finish OK
-  cp_int8_nn : cover property (fin_ok && fin_in == FMT_INT8 && fin_orient == 2'd0);
-  cp_int8_nt : cover property (fin_ok && fin_in == FMT_INT8 && fin_orient == 2'd1);
-  cp_int8_tn : cover property (fin_ok && fin_in == FMT_INT8 && fin_orient == 2'd2);
-  cp_int8_tt : cover property (fin_ok && fin_in == FMT_INT8 && fin_orient == 2'd3);
-  cp_int4_nn : cover property (fin_ok && fin_in == FMT_INT4 && fin_orient == 2'd0);
-  cp_int4_nt : cover property (fin_ok && fin_in == FMT_INT4 && fin_orient == 2'd1);
-  cp_int4_tn : cover property (fin_ok && fin_in == FMT_INT4 && fin_orient == 2'd2);
-  cp_int4_tt : cover property (fin_ok && fin_in == FMT_INT4 && fin_orient == 2'd3);
-  cp_e4m3_nn : cover property (fin_ok && fin_in == FMT_E4M3 && fin_orient == 2'd0);
-  cp_e4m3_nt : cover property (fin_ok && fin_in == FMT_E4M3 && fin_orient == 2'd1);
-  cp_e4m3_tn : cover property (fin_ok && fin_in == FMT_E4M3 && fin_orient == 2'd2);
-  cp_e4m3_tt : cover property (fin_ok && fin_in == FMT_E4M3 && fin_orient == 2'd3);
-  cp_mxfp4_nn : cover property (fin_ok && fin_in == FMT_MXFP4 && fin_orient == 2'd0);
-  cp_mxfp4_nt : cover property (fin_ok && fin_in == FMT_MXFP4 && fin_orient == 2'd1);
-  cp_mxfp4_tn : cover property (fin_ok && fin_in == FMT_MXFP4 && fin_orient == 2'd2);
-  cp_mxfp4_tt : cover property (fin_ok && fin_in == FMT_MXFP4 && fin_orient == 2'd3);
+  cp_int8_nn : cover property (ok_orient(ABX_IN_INT8, 0));
+  cp_int8_nt : cover property (ok_orient(ABX_IN_INT8, 1));
+  cp_int8_tn : cover property (ok_orient(ABX_IN_INT8, 2));
+  cp_int8_tt : cover property (ok_orient(ABX_IN_INT8, 3));
+  cp_int4_nn : cover property (ok_orient(ABX_IN_INT4, 0));
+  cp_int4_nt : cover property (ok_orient(ABX_IN_INT4, 1));
+  cp_int4_tn : cover property (ok_orient(ABX_IN_INT4, 2));
+  cp_int4_tt : cover property (ok_orient(ABX_IN_INT4, 3));
+  cp_e4m3_nn : cover property (ok_orient(ABX_IN_E4M3, 0));
+  cp_e4m3_nt : cover property (ok_orient(ABX_IN_E4M3, 1));
+  cp_e4m3_tn : cover property (ok_orient(ABX_IN_E4M3, 2));
+  cp_e4m3_tt : cover property (ok_orient(ABX_IN_E4M3, 3));
+  cp_mxfp4_nn : cover property (ok_orient(ABX_IN_MXFP4, 0));
+  cp_mxfp4_nt : cover property (ok_orient(ABX_IN_MXFP4, 1));
+  cp_mxfp4_tn : cover property (ok_orient(ABX_IN_MXFP4, 2));
+  cp_mxfp4_tt : cover property (ok_orient(ABX_IN_MXFP4, 3));
 
   // Input and output formats of jobs that finish OK
-  cp_int8_to_int32 : cover property (fin_ok && fin_in == FMT_INT8 && fin_out == OUT_INT32);
-  cp_int8_to_int8 : cover property (fin_ok && fin_in == FMT_INT8 && fin_out == OUT_INT8);
-  cp_int8_to_e4m3 : cover property (fin_ok && fin_in == FMT_INT8 && fin_out == OUT_E4M3);
-  cp_int8_to_fp32 : cover property (fin_ok && fin_in == FMT_INT8 && fin_out == OUT_FP32);
-  cp_int4_to_int32 : cover property (fin_ok && fin_in == FMT_INT4 && fin_out == OUT_INT32);
-  cp_int4_to_int8 : cover property (fin_ok && fin_in == FMT_INT4 && fin_out == OUT_INT8);
-  cp_int4_to_e4m3 : cover property (fin_ok && fin_in == FMT_INT4 && fin_out == OUT_E4M3);
-  cp_int4_to_fp32 : cover property (fin_ok && fin_in == FMT_INT4 && fin_out == OUT_FP32);
-  cp_e4m3_to_int8 : cover property (fin_ok && fin_in == FMT_E4M3 && fin_out == OUT_INT8);
-  cp_e4m3_to_e4m3 : cover property (fin_ok && fin_in == FMT_E4M3 && fin_out == OUT_E4M3);
-  cp_e4m3_to_fp32 : cover property (fin_ok && fin_in == FMT_E4M3 && fin_out == OUT_FP32);
-  cp_mxfp4_to_int8 : cover property (fin_ok && fin_in == FMT_MXFP4 && fin_out == OUT_INT8);
-  cp_mxfp4_to_e4m3 : cover property (fin_ok && fin_in == FMT_MXFP4 && fin_out == OUT_E4M3);
-  cp_mxfp4_to_fp32 : cover property (fin_ok && fin_in == FMT_MXFP4 && fin_out == OUT_FP32);
+  cp_int8_to_int32 : cover property (ok_convert(ABX_IN_INT8, ABX_OUT_INT32));
+  cp_int8_to_int8 : cover property (ok_convert(ABX_IN_INT8, ABX_OUT_INT8));
+  cp_int8_to_e4m3 : cover property (ok_convert(ABX_IN_INT8, ABX_OUT_E4M3));
+  cp_int8_to_fp32 : cover property (ok_convert(ABX_IN_INT8, ABX_OUT_FP32));
+  cp_int4_to_int32 : cover property (ok_convert(ABX_IN_INT4, ABX_OUT_INT32));
+  cp_int4_to_int8 : cover property (ok_convert(ABX_IN_INT4, ABX_OUT_INT8));
+  cp_int4_to_e4m3 : cover property (ok_convert(ABX_IN_INT4, ABX_OUT_E4M3));
+  cp_int4_to_fp32 : cover property (ok_convert(ABX_IN_INT4, ABX_OUT_FP32));
+  cp_e4m3_to_int8 : cover property (ok_convert(ABX_IN_E4M3, ABX_OUT_INT8));
+  cp_e4m3_to_e4m3 : cover property (ok_convert(ABX_IN_E4M3, ABX_OUT_E4M3));
+  cp_e4m3_to_fp32 : cover property (ok_convert(ABX_IN_E4M3, ABX_OUT_FP32));
+  cp_mxfp4_to_int8 : cover property (ok_convert(ABX_IN_MXFP4, ABX_OUT_INT8));
+  cp_mxfp4_to_e4m3 : cover property (ok_convert(ABX_IN_MXFP4, ABX_OUT_E4M3));
+  cp_mxfp4_to_fp32 : cover property (ok_convert(ABX_IN_MXFP4, ABX_OUT_FP32));
 
   // Post steps and command options of jobs that finish OK
-  cp_act_relu : cover property (fin_ok && fin_act == ACT_RELU);
-  cp_act_clamp : cover property (fin_ok && fin_act == ACT_CLAMP);
-  cp_bias_and_scale : cover property (fin_ok && fin_fmt[8] && fin_fmt[9]);
-  cp_ordered : cover property (fin_ok && fin_fmt[10]);
-  cp_mxfp4_k_partial_block : cover property (fin_ok && fin_in == FMT_MXFP4 &&
+  cp_act_relu : cover property (fin_ok && fin_act == 2'(ABX_ACT_RELU));
+  cp_act_clamp : cover property (fin_ok && fin_act == 2'(ABX_ACT_CLAMP));
+  cp_bias_and_scale : cover property (fin_ok && |(fin_fmt & 16'(ABX_FMT_BIAS)) &&
+                                      |(fin_fmt & 16'(ABX_FMT_SCALE)));
+  cp_ordered : cover property (fin_ok && |(fin_fmt & 16'(ABX_FMT_ORDERED)));
+  cp_mxfp4_k_partial_block : cover property (fin_ok && fin_in == 2'(ABX_IN_MXFP4) &&
                                              fin_k[4:0] != '0);
   cp_retried_ok : cover property (fin_ok && fin_retries != '0);
-  cp_retry_poison : cover property (final_valid && fin_code == ST_POISON &&
-                                    fin_retries != '0);
+  cp_retry_poison : cover property (finished(ABX_ST_POISON) && fin_retries != '0);
 
   // Rings and chains
   cp_indirect_chain : cover property (|indirect_dispatch);
@@ -398,13 +363,13 @@ module abx_tb_cover #(
                                               $fell(i_rst_n) && reads_open != '0);
 
   // Error log
-  cp_log_ring_corrupt : cover property (log_event(LOG_RING_CORRUPT));
-  cp_log_ring_read_error : cover property (log_event(LOG_RING_READ_ERROR));
-  cp_log_ring_write_error : cover property (log_event(LOG_RING_WRITE_ERROR));
-  cp_log_enable_failed : cover property (log_event(LOG_ENABLE_FAILED));
-  cp_log_reg_locked : cover property (log_event(LOG_REG_LOCKED));
-  cp_log_stray_response : cover property (log_event(LOG_STRAY_RESPONSE));
-  cp_log_not_returned : cover property (log_event(LOG_NOT_RETURNED));
+  cp_log_ring_corrupt : cover property (log_event(ABX_LOG_RING_CORRUPT));
+  cp_log_ring_read_error : cover property (log_event(ABX_LOG_RING_READ_ERROR));
+  cp_log_ring_write_error : cover property (log_event(ABX_LOG_RING_WRITE_ERROR));
+  cp_log_enable_failed : cover property (log_event(ABX_LOG_ENABLE_FAILED));
+  cp_log_reg_locked : cover property (log_event(ABX_LOG_REG_LOCKED));
+  cp_log_stray_response : cover property (log_event(ABX_LOG_STRAY_RESPONSE));
+  cp_log_not_returned : cover property (log_event(ABX_LOG_NOT_RETURNED));
   cp_log_events_meet : cover property ($countones(log_in_valid) > 1);
   cp_log_overflow : cover property (abx_tb_top.u_dut.u_csr.log_drop != '0);
   cp_log_pop_meets_overflow : cover property (abx_tb_top.u_dut.u_csr.log_pop &&
