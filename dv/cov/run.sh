@@ -5,9 +5,10 @@ set -u
 
 usage() {
   cat <<'USAGE'
-usage: dv/cov/run.sh [-j N] [-r] [OUT_DIR]
+usage: dv/cov/run.sh [-j N] [-n] [-r] [OUT_DIR]
 
   -j N   simulations and compile jobs at a time (default 2)
+  -n     reuse the top-level testbench already built in OUT_DIR/top
   -r     report only, from the data already in OUT_DIR
 USAGE
 }
@@ -16,9 +17,11 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 jobs=2
 report_only=0
-while getopts "j:rh" opt; do
+reuse=()
+while getopts "j:nrh" opt; do
   case $opt in
     j) jobs=$OPTARG ;;
+    n) reuse=(-r) ;;
     r) report_only=1 ;;
     h) usage; exit 0 ;;
     *) usage; exit 2 ;;
@@ -52,8 +55,8 @@ if [ $report_only -eq 0 ]; then
   echo "coverage: top-level tests, small build"
   cat dv/tests/small.list dv/tests/fault_small.list > "$out/top.list"
   ABX_FAULT_FLAGS="$root/dv/tb/abx_tb_cover.sv" \
-    dv/fault/campaign.sh -b small -n 50 -j "$jobs" -T 1800 -a "$out/top.list" "$out/top" \
-    > "$out/top.log" 2>&1
+    dv/fault/campaign.sh "${reuse[@]}" -b small -n 50 -j "$jobs" -T 1800 -a "$out/top.list" \
+    "$out/top" > "$out/top.log" 2>&1
   status=$?
   grep -E '^\[ *[0-9]+/[0-9]+\]|^known failures|passed, .* failed$|^built in' "$out/top.log" |
     grep -v ' PASS ' | sed 's/^/  /'
