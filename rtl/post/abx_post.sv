@@ -442,6 +442,8 @@ module abx_post
   logic       [   LBYTE_W-1:0] beat_first;
   line_t                       beat_data;
   logic       [LINE_BYTES-1:0] beat_be;
+  logic                        beat_tail;
+  logic       [     LBYTE_W:0] beat_end;
   logic                        slot_open;
   logic                        flush_old;
   logic                        beat_take;
@@ -474,6 +476,12 @@ module abx_post
   assign beat_addr = line_addr_t'(STAGE_BASE + int'(beat_slot) * STAGE_SLOT_LINES +
                                   int'(beat_row) * STAGE_ROW_LINES + (int'(beat_offset) >> LBYTE_W));
 
+  // The beat that ends the row also writes zeros to the rest of its line. No other beat
+  // writes there, and the store reads whole lines, so a codeword left from an earlier job
+  // would otherwise come back stale or poisoned.
+  assign beat_tail = SUPER_N_W'(beat_col) + SUPER_N_W'(beat.count) == beat.rb_cols;
+  assign beat_end = (LBYTE_W + 1)'(beat_first) + (LBYTE_W + 1)'(beat.count) * (LBYTE_W + 1)'(beat_bytes);
+
   always_comb begin
     beat_data = '0;
     beat_be   = '0;
@@ -486,6 +494,11 @@ module abx_post
           beat_data[8*(int'(beat_first)+4*i)+:32] = out_beat.data[i];
           beat_be[int'(beat_first)+4*i+:4] = '1;
         end
+      end
+    end
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (beat_tail && b >= int'(beat_end)) begin
+        beat_be[b] = 1'b1;
       end
     end
   end
