@@ -381,6 +381,7 @@ module abx_tb_top;
   `include "abx_tb_tests_fault.svh"
   `include "abx_tb_tests_ras.svh"
   `include "abx_tb_tests_ecc.svh"
+  `include "abx_tb_tests_corner.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -484,6 +485,9 @@ module abx_tb_top;
   `ABX_TB_TEST(top_used_batch_wrap)
   `ABX_TB_TEST(top_axil_back_to_back)
   `ABX_TB_TEST(top_reset_used_ring_dead)
+  `ABX_TB_TEST(top_log_stray_flood)
+  `ABX_TB_TEST(top_irq_ack_race)
+  `ABX_TB_TEST(top_port_limits)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
