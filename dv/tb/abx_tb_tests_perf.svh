@@ -6,6 +6,9 @@ localparam int unsigned PERF_GAP_CYCLES = 200;
 localparam int unsigned PERF_READ_LATENCY = 250;
 localparam int unsigned PERF_BACKPRESSURE = 10;
 
+// Rate above the array's peak taken as a measurement error rather than jitter
+localparam real PERF_RATE_MARGIN = 0.01;
+
 // Operand span at the ports: first operand AR valid to last D write B handshake
 bit perf_armed = 1'b0;
 longint unsigned perf_first_ar;
@@ -151,9 +154,13 @@ endtask
 
 // Products per array cycle of one input format in each orientation of A and B.
 // Two jobs of two K steps differ only in the length of their second step, so
-// the first load, the step change, post-processing and the store cancel out and
-// the extra span is array time. Each pass of the shorter step must still take
-// at least 32 cycles at the figure, or it is padded and the rate not measured.
+// the first load, post-processing and the store should cancel out. No register
+// counts array or MAC cycles, so the extra span also holds any load time of the
+// longer step that its compute does not hide, and the shorter job can hold
+// waits that the longer one overlaps. A rate above the array's peak shows the
+// latter and fails, because the span difference is then not array time. Each
+// pass of the shorter step must still take at least 32 cycles at the figure, or
+// it is padded and the rate not measured.
 task automatic rate_test(int unsigned in_format);
   string format = format_name(in_format);
   bit four_bit = in_format == ABX_IN_INT4 || in_format == ABX_IN_MXFP4;
@@ -167,6 +174,7 @@ task automatic rate_test(int unsigned in_format);
   real figure;
   int unsigned posted = 0;
   int unsigned slow = 0;
+  int unsigned unmeasured = 0;
   void'($value$plusargs("RATE_K0=%d", k_values[0]));
   void'($value$plusargs("RATE_K1=%d", k_values[1]));
   if (!format_supported(in_format)) begin
@@ -217,11 +225,16 @@ task automatic rate_test(int unsigned in_format);
     $display("[%0t] perf: %s %s spans %0d and %0d cycles, %0.1f products a cycle, figure %0.0f",
              $time, format, orientation, span[0], span[1], rate, figure);
     if (rate < figure) slow++;
+    if (rate > figure * (1.0 + PERF_RATE_MARGIN)) unmeasured++;
     abx_tb_report::check(rate >= figure, $sformatf(
                          "%s %s runs %0.1f products a cycle, below the figure of %0.0f", format,
                          orientation, rate, figure));
+    abx_tb_report::check(rate <= figure * (1.0 + PERF_RATE_MARGIN), $sformatf(
+                         "%s %s shows %0.1f products a cycle, above the peak of %0.0f %s", format,
+                         orientation, rate, figure, "(span difference not array time)"));
   end
-  $display("[%0t] %0d of 4 orientations below the figure", $time, slow);
+  $display("[%0t] %0d of 4 orientations below the figure, %0d above the peak", $time, slow,
+           unmeasured);
   finish_gemm(posted);
 endtask
 
