@@ -6,6 +6,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 OPENROAD  ?= openroad
+STA       ?= sta
 SBY       ?= sby
 export TMPDIR ?= /tmp
 
@@ -57,18 +58,40 @@ mutants:
 	@dv/mutants/run.sh -c -o $(BUILD_DIR)/mutants > $(BUILD_DIR)/mutants-lines.log || { cat $(BUILD_DIR)/mutants-lines.log; echo "0 passed, 1 failed"; exit 1; }
 	@dv/mutants/run.sh -j $(or $(MUTANT_JOBS),2) -o $(BUILD_DIR)/mutants $(addprefix -i ,$(MUTANT_ROWS))
 
-# Synthesis on ASAP7 and timing at the slow corner, BUILD=server|edge
+# Synthesis on ASAP7 and timing at the slow corner, BUILD=server|edge. Each
+# unit is buffered and timed on its own, with the port delays of the SDC at
+# its boundary, and then the buffered units are timed together.
 BUILD     ?= server
 SYN_OUT   := $(BUILD_DIR)/synth/$(BUILD)
 
+.PHONY: sta
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
 	@mkdir -p $(SYN_OUT)
 	@echo "synth: yosys $(BUILD)"
-	ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
-	@echo "synth: sta $(BUILD)"
-	ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(OPENROAD) -no_splash -exit syn/sta.tcl
-	python3 syn/report.py $(SYN_OUT)
+	@ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	@$(MAKE) --no-print-directory sta BUILD=$(BUILD)
+
+# Time the units of an existing netlist (UNITS="u_seq u_post" for some). A
+# unit whose run fails is reported as not timed, and the table then fails.
+sta:
+	@test -n "$(FLOW_HOME)" || { echo "sta: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
+	@mkdir -p $(SYN_OUT)/timing
+	@while read unit module; do \
+	  case " $(or $(UNITS),$$unit) " in *" $$unit "*) ;; *) continue ;; esac; \
+	  echo "sta: $(BUILD) $$unit"; \
+	  rm -f $(SYN_OUT)/timing/$$unit.txt; \
+	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$unit ABX_MODULE=$$module FLOW_HOME=$(FLOW_HOME) \
+	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$unit.log 2>&1 \
+	    || { tail -5 $(SYN_OUT)/timing/$$unit.log; rm -f $(SYN_OUT)/timing/$$unit.txt; }; \
+	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$unit.log || true; \
+	done < $(SYN_OUT)/units.txt
+	@echo "sta: $(BUILD) whole design"
+	@rm -f $(SYN_OUT)/timing/top.txt
+	@ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta_top.tcl > $(SYN_OUT)/timing/top.log 2>&1 \
+	  || { tail -5 $(SYN_OUT)/timing/top.log; rm -f $(SYN_OUT)/timing/top.txt; }
+	@grep "^sta: whole design worst" $(SYN_OUT)/timing/top.log || true
+	@python3 syn/report.py $(SYN_OUT)
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
 # concurrent assertions. Run with -j 3 to take the tasks in parallel.

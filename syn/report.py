@@ -64,35 +64,71 @@ def main():
         totals[name] = (cells, flops, macros, area)
         return totals[name]
 
-    # Worst slack per unit from the timing run
-    timing = {}
-    with open(f"{out}/timing.txt") as handle:
+    # Units and their modules, as the synthesis run named them
+    units = []
+    with open(f"{out}/units.txt") as handle:
         for line in handle:
-            unit, slack, start, end, levels, failing = line.split()
-            timing[unit] = (slack, start, end, levels, failing)
+            unit, module = line.split()
+            units.append((unit, module))
 
-    # Units are the instances in the top module, named abx_x$abx_top.u_x
-    lines.append(f"| {'unit':<8} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} | {'worst slack ps':>14} |")
-    lines.append(f"|{'-' * 10}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 16}|")
-    rows = []
-    for name in modules:
-        match = re.search(r"\$abx_top\.(\w+)$", name)
-        if match:
-            rows.append((match.group(1), total(name)))
+    # Worst paths per unit from its own timing run
+    timing = {}
+    for unit, _ in units:
+        try:
+            with open(f"{out}/timing/{unit}.txt") as handle:
+                fields = [line.split() for line in handle]
+        except FileNotFoundError:
+            continue
+        record = {"paths": []}
+        for field in fields:
+            if field[0] == "path":
+                record["paths"].append((float(field[1]), int(field[2]), field[3], field[4]))
+            else:
+                record[field[0]] = field[1]
+        if "failing" in record and record["paths"]:
+            timing[unit] = record
+
+    lines.append(f"| {'unit':<8} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} "
+                 f"| {'worst slack ps':>14} | {'levels':>6} | {'failing endpoints':>17} |")
+    lines.append(f"|{'-' * 10}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 16}|{'-' * 8}|{'-' * 19}|")
     failed = False
-    for unit, (cells, flops, macros, area) in sorted(rows):
-        slack = timing.get(unit, ("-",))[0]
-        lines.append(f"| {unit:<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} | {slack:>14} |")
-    cells, flops, macros, area = total("\\abx_top")
-    worst = min((float(t[0]) for t in timing.values() if t[0] != "none"), default=None)
-    lines.append(f"| {'total':<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} | {worst:>14.1f} |")
-
-    # Failing paths
-    for unit, (slack, start, end, levels, failing) in sorted(timing.items()):
-        if slack != "none" and float(slack) < 0:
-            lines.append(f"failing: {unit} slack {slack} ps, {levels} levels, "
-                         f"{failing} endpoints, {start} -> {end}")
+    for unit, module in sorted(units):
+        cells, flops, macros, area = total(module if module in modules else "\\" + module)
+        if unit in timing:
+            slack, levels, _, _ = timing[unit]["paths"][0]
+            slack, levels, failing = f"{slack:.1f}", str(levels), timing[unit]["failing"]
+        else:
+            slack = levels = failing = "not timed"
             failed = True
+        lines.append(f"| {unit:<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
+                     f"| {slack:>14} | {levels:>6} | {failing:>17} |")
+    cells, flops, macros, area = total("\\abx_top")
+    worst = min((t["paths"][0][0] for t in timing.values()), default=float("nan"))
+    lines.append(f"| {'total':<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
+                 f"| {worst:>14.1f} | {'':>6} | {'':>17} |")
+
+    # Worst paths of every unit that fails
+    for unit, record in sorted(timing.items()):
+        for slack, levels, start, end in record["paths"]:
+            if slack < 0:
+                lines.append(f"failing: {unit} {slack:.1f} ps, {levels} levels, {start} -> {end}")
+                failed = True
+    # The buffered units timed together
+    try:
+        with open(f"{out}/timing/top.txt") as handle:
+            fields = [line.split() for line in handle]
+        paths = [(float(f[1]), int(f[2]), f[3], f[4]) for f in fields if f[0] == "path"]
+        record = {f[0]: f[1] for f in fields if f[0] != "path"}
+        lines.append(f"whole design: worst slack {paths[0][0]:.1f} ps, "
+                     f"{record['failing']} failing endpoints, total negative slack {record['tns']} ps")
+        for slack, levels, start, end in paths:
+            if slack < 0:
+                lines.append(f"failing in the whole design: {slack:.1f} ps, {levels} levels, {start} -> {end}")
+                failed = True
+    except (FileNotFoundError, IndexError, KeyError):
+        lines.append("whole design: not timed")
+        failed = True
+
     # Every voted register keeps its three copies
     votes, short = check_votes(f"{out}/abx_top.v")
     lines.append(f"voted registers: {votes} modules, {len(short)} without three copies")

@@ -97,6 +97,17 @@ opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 check -assert -mapped
 
+# Give each unit's module the unit's name, so that timing can load it as a top
+set units [open $out/units.txt w]
+foreach module [split [yosys tee -q -s result.string ls] "\n"] {
+  set module [string trim $module]
+  if {[regexp {^\\?(abx_\w+)\$abx_top\.(u_\w+)$} $module -> base instance]} {
+    yosys rename $module $base
+    puts $units "$instance $base"
+  }
+}
+close $units
+
 # Reports and netlist
 set stat_libs {}
 foreach lib [concat $abc_libs $macro_libs] { lappend stat_libs -liberty $lib }

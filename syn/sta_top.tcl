@@ -1,0 +1,74 @@
+# Static timing of the whole design from the buffered units
+set out $::env(ABX_OUT)
+source syn/asap7.tcl
+
+# Cut the top module out of the synthesized netlist
+set netlist [open $out/abx_top.v]
+set text [read $netlist]
+close $netlist
+set first [string first "\nmodule abx_top(" $text]
+set last [string first "\nendmodule" $text $first]
+set top [open $out/timing/abx_top.v w]
+puts $top [string range $text $first [expr {$last + 10}]]
+close $top
+unset text
+
+# Read the libraries, each buffered unit and the top
+foreach lib [concat $std_libs $macro_libs] { read_liberty $lib }
+set units [open $out/units.txt]
+foreach line [split [read $units] "\n"] {
+  if {[llength $line] != 2} { continue }
+  set unit [lindex $line 0]
+  if {![file exists $out/timing/$unit.v]} {
+    puts "sta: no buffered netlist of $unit"
+    exit 1
+  }
+  read_verilog $out/timing/$unit.v
+}
+close $units
+read_verilog $out/timing/abx_top.v
+link_design abx_top
+read_sdc syn/abx.sdc
+puts "sta: whole design, [llength [get_cells -hierarchical *]] cells"
+
+# Name a flop pin by the register it holds
+proc register_name {pin_name} {
+  if {[llength [get_pins -quiet $pin_name]] == 0} { return $pin_name }
+  set cell [get_cells -of_objects [get_pins $pin_name]]
+  if {![regexp {^DFF} [get_property $cell ref_name]]} { return $pin_name }
+  set net [get_nets -of_objects [get_pins [get_full_name $cell]/Q*]]
+  return [get_full_name $net]
+}
+
+# Worst paths of the whole design, one for each pair of start and end unit
+set summary [open $out/timing/top.txt w]
+set seen {}
+foreach path_end [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1] {
+  set points [get_property $path_end points]
+  set start [get_full_name [get_property [lindex $points 0] pin]]
+  set end [get_full_name [get_property [lindex $points end] pin]]
+  set key {}
+  foreach pin [list $start $end] {
+    lappend key [regsub {\[\d+\]$} [lindex [split $pin /] 0] {}]
+  }
+  if {[lsearch -exact $seen $key] >= 0} { continue }
+  lappend seen $key
+  set levels 0
+  foreach point [lrange $points 1 end-1] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] ne "output"} { continue }
+    set cell_name [get_property [get_cells -of_objects $pin] ref_name]
+    if {![regexp {^(BUF|DFF|fake)} $cell_name]} { incr levels }
+  }
+  set slack [format %.1f [get_property $path_end slack]]
+  puts $summary "path $slack $levels [register_name $start] [register_name $end]"
+  if {[llength $seen] == 20} { break }
+}
+set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
+                        -group_path_count 10000000 -endpoint_path_count 1]]
+puts $summary "failing $failing"
+puts $summary "tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
+puts $summary "hold [sta::format_time [sta::worst_slack_cmd min] 1]"
+close $summary
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $out/timing/top.paths.rpt
+puts "sta: whole design worst slack [sta::format_time [sta::worst_slack_cmd max] 1] ps, $failing failing endpoints"
