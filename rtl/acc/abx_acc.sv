@@ -41,6 +41,7 @@ module abx_acc
   localparam int unsigned SETTLE_W = $clog2(ERR_SETTLE + 1);
   localparam int unsigned OUT_W = $clog2(SPAD_RD_LAT + 2);
   localparam int unsigned SUM_GROUPS = (LINE_VALS + 3) / 4;
+  localparam int unsigned PENDING_W = $clog2(2 * SLOTS + 1);
 
   typedef enum logic [2:0] {
     SL_FREE   = 3'd0,
@@ -63,8 +64,8 @@ module abx_acc
   logic        [     SLOTS-1:0]                                skipped_r;
   logic        [     SLOTS-1:0]                                bad_r;
   logic        [     SLOTS-1:0]                                err_sent_r;
-  logic                                                        next_r;
-  logic                                                        head_r;
+  slot_idx_t                                                   next_r;
+  slot_idx_t                                                   head_r;
   logic        [     SLOTS-1:0]                                slot_aborted;
   logic                                                        accept;
 
@@ -87,7 +88,7 @@ module abx_acc
   logic                                                        early_need;
   logic                                                        early_start;
   logic        [     SLOTS-1:0]                                lane_pre_begin;
-  logic                                                        pre_slot_r;
+  slot_idx_t                                                   pre_slot_r;
   logic        [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_r;
   logic        [     OUT_W-1:0]                                pre_out_r;
   logic                                                        pre_more;
@@ -98,7 +99,7 @@ module abx_acc
 
   // Scratchpad responses
   logic                                                        rsp_expect;
-  logic                                                        rsp_slot;
+  slot_idx_t                                                   rsp_slot;
   logic        [     ROW_W-1:0]                                rsp_row;
   logic        [LINE_IDX_W-1:0]                                rsp_line;
   logic                                                        rsp_write;
@@ -106,11 +107,11 @@ module abx_acc
 
   // Preload row sums
   logic                                                        sum1_valid_r;
-  logic                                                        sum1_slot_r;
+  slot_idx_t                                                   sum1_slot_r;
   logic        [     ROW_W-1:0]                                sum1_row_r;
   logic        [SUM_GROUPS-1:0][         31:0]                 sum1_part_r;
   logic                                                        sum2_valid_r;
-  logic                                                        sum2_slot_r;
+  slot_idx_t                                                   sum2_slot_r;
   logic        [     ROW_W-1:0]                                sum2_row_r;
   logic        [          31:0]                                sum2_total_r;
 
@@ -127,8 +128,12 @@ module abx_acc
   logic                                                        out_presented_r;
   logic                                                        sp_presented_r;
   logic                                                        sp_was_wb_r;
-  entry_t      [ARRAY_COLS-1:0]                                row_entries;
-  logic        [     ROW_W-1:0]                                read_row;
+  logic                                                        head_out;
+  logic        [       ROW_W:0]                                rd_row_r;
+  logic                                                        row_valid_r;
+  entry_t      [ARRAY_COLS-1:0]                                row_r;
+  logic                                                        row_load;
+  logic                                                        row_pop;
 
   // MX records
   mx_blk_t     [  MX_DEPTH-1:0]                                mx_r;
@@ -142,7 +147,7 @@ module abx_acc
   logic                                                        done_fire;
   logic        [     SLOTS-1:0]                                err_want;
   logic        [     SLOTS-1:0]                                parity_hit;
-  logic        [           1:0]                                cksum_pending_r;
+  logic        [ PENDING_W-1:0]                                cksum_pending_r;
   logic        [     SLOTS-1:0]                                cksum_hit;
 
   function automatic logic is_fp(fmt_in_e fmt);
@@ -178,8 +183,8 @@ module abx_acc
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_aborted[s] = state_r[s] != SL_FREE && (aborted_r[s] || i_ctx_abort[pass_r[s].ctx]);
-      lane_start[s] = accept && next_r == 1'(s);
-      lane_pre_begin[s] = early_start && next_r == 1'(s);
+      lane_start[s] = accept && next_r == slot_idx_t'(s);
+      lane_pre_begin[s] = early_start && next_r == slot_idx_t'(s);
       lane_slot[s].active = state_r[s] != SL_FREE;
       lane_slot[s].skipped = skipped_r[s];
       lane_slot[s].seq = pass_r[s].id[PASS_SEQ_W-1:0];
@@ -316,8 +321,7 @@ module abx_acc
   end
 
   assign pre_req = pre_active_r && pre_more && !slot_aborted[pre_slot_r];
-  assign wb_req = state_r[head_r] == SL_WRITE && wb_row_r < pass_r[head_r].rows &&
-      !slot_aborted[head_r];
+  assign wb_req  = state_r[head_r] == SL_WRITE && row_valid_r && !slot_aborted[head_r];
 
   // Hold a presented request; otherwise preload reads go before writeback
   logic sp_use_wb;
@@ -326,8 +330,6 @@ module abx_acc
   assign o_sp_valid = sp_presented_r || (sp_use_wb ? wb_req : pre_req);
   assign pre_take = o_sp_valid && i_sp_ready && !sp_use_wb;
   assign wb_take = o_sp_valid && i_sp_ready && sp_use_wb;
-  assign read_row = (state_r[head_r] == SL_STREAM) ? st_row_r[ROW_W-1:0] : wb_row_r[ROW_W-1:0];
-  assign row_entries = lane_buf[read_row][head_r];
 
   always_comb begin
     o_sp_req = '0;
@@ -336,7 +338,7 @@ module abx_acc
       o_sp_req.cw_en = '1;
       o_sp_req.addr = psum_line(pass_r[head_r].tile, wb_row_r[ROW_W-1:0], wb_line_r);
       for (int v = 0; v < LINE_VALS; v++) begin
-        o_sp_req.wdata[32*v+:32] = row_entries[int'(wb_line_r)*LINE_VALS+v][31:0];
+        o_sp_req.wdata[32*v+:32] = row_r[int'(wb_line_r)*LINE_VALS+v][31:0];
       end
     end else begin
       o_sp_req.addr = psum_line(pass_r[pre_slot_r].tile, pre_row[ROW_W-1:0], pre_line);
@@ -363,7 +365,7 @@ module abx_acc
       pre_active_r <= 1'b0;
       pre_early_r <= 1'b0;
       pre_ready_r <= 1'b0;
-      pre_slot_r <= 1'b0;
+      pre_slot_r <= '0;
       pre_row_r <= '0;
       pre_out_r <= '0;
     end else begin
@@ -397,7 +399,7 @@ module abx_acc
 
   // Match read data to its request
   abx_pipe #(
-      .WIDTH (1 + ROW_W + LINE_IDX_W),
+      .WIDTH (SLOT_W + ROW_W + LINE_IDX_W),
       .STAGES(SPAD_RD_LAT)
   ) u_rsp_track (
       .i_clk  (i_clk),
@@ -449,13 +451,45 @@ module abx_acc
     end
   end
 
+  // Read the head slot's rows one ahead of the writeback and the stream. The register keeps
+  // the wide row mux out of the scratchpad write data and the beat to post.
+  assign head_out = state_r[head_r] == SL_WRITE || state_r[head_r] == SL_STREAM;
+  assign row_pop = (wb_take && wb_line_r == LINE_IDX_W'(ROW_LINES - 1)) ||
+      (state_r[head_r] == SL_STREAM && o_out_valid && i_out_ready && st_row_last);
+  assign row_load = head_out && rd_row_r < pass_r[head_r].rows && (!row_valid_r || row_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_row_r <= '0;
+      row_valid_r <= 1'b0;
+    end else if (!head_out) begin
+      rd_row_r <= '0;
+      row_valid_r <= 1'b0;
+    end else begin
+      if (row_load) begin
+        rd_row_r <= rd_row_r + 1'b1;
+      end
+      if (row_load) begin
+        row_valid_r <= 1'b1;
+      end else if (row_pop) begin
+        row_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_load) begin
+      row_r <= lane_buf[rd_row_r[ROW_W-1:0]][head_r];
+    end
+  end
+
   // Cut the head slot's rows into beats of POST_LANES values
   logic [COL_IDX_W:0] beat_col;
   logic [COL_IDX_W:0] cols_left;
   entry_t [BEATS*POST_LANES-1:0] row_padded;
   entry_t [POST_LANES-1:0] beat_entries;
 
-  assign row_padded = (BEATS * POST_LANES * ENTRY_W)'(row_entries);
+  assign row_padded = (BEATS * POST_LANES * ENTRY_W)'(row_r);
   assign beat_entries = row_padded[int'(st_beat_r)*POST_LANES+:POST_LANES];
 
   // Walk the writeback of the head slot
@@ -465,7 +499,7 @@ module abx_acc
     parity_hit = '0;
     if (wb_take) begin
       for (int v = 0; v < LINE_VALS; v++) begin
-        if (entry_bad(row_entries[int'(wb_line_r)*LINE_VALS+v])) begin
+        if (entry_bad(row_r[int'(wb_line_r)*LINE_VALS+v])) begin
           parity_hit[head_r] = 1'b1;
         end
       end
@@ -486,7 +520,8 @@ module abx_acc
   assign st_row_last = cols_left <= (COL_IDX_W + 1)'(POST_LANES);
   assign st_last = st_row_last && st_row_r + 1'b1 == pass_r[head_r].rows;
   assign o_out_valid = out_presented_r ||
-      ((state_r[head_r] == SL_STREAM || state_r[head_r] == SL_OPEN) && !slot_aborted[head_r]);
+      (((state_r[head_r] == SL_STREAM && row_valid_r) || state_r[head_r] == SL_OPEN) &&
+       !slot_aborted[head_r]);
 
   always_comb begin
     o_out = '0;
@@ -565,14 +600,14 @@ module abx_acc
       aborted_r <= '0;
       skipped_r <= '0;
       bad_r <= '0;
-      next_r <= 1'b0;
-      head_r <= 1'b0;
+      next_r <= '0;
+      head_r <= '0;
     end else begin
       if (accept) begin
-        next_r <= !next_r;
+        next_r <= slot_after(next_r);
       end
       if (done_fire) begin
-        head_r <= !head_r;
+        head_r <= slot_after(head_r);
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_aborted[s]) begin
@@ -587,7 +622,7 @@ module abx_acc
             (state_r[s] == SL_RUN || state_r[s] == SL_SETTLE)) begin
           arr_bad_r[s] <= 1'b1;
         end
-        if (rsp_expect && rsp_slot == 1'(s) && i_sp_rsp.poison) begin
+        if (rsp_expect && rsp_slot == slot_idx_t'(s) && i_sp_rsp.poison) begin
           failed_r[s] <= 1'b1;
         end
         unique case (state_r[s])
@@ -606,7 +641,8 @@ module abx_acc
           end
           SL_RUN: begin
             settle_r[s] <= SETTLE_W'(ERR_SETTLE);
-            if ((all_done_r[s] || skipped_r[s]) && !(pre_active_r && pre_slot_r == 1'(s))) begin
+            if ((all_done_r[s] || skipped_r[s]) &&
+                !(pre_active_r && pre_slot_r == slot_idx_t'(s))) begin
               state_r[s] <= SL_SETTLE;
             end
           end
@@ -618,7 +654,7 @@ module abx_acc
             end
           end
           SL_WAIT: begin
-            if (head_r == 1'(s)) begin
+            if (head_r == slot_idx_t'(s)) begin
               if (slot_aborted[s] || failed_r[s]) begin
                 state_r[s] <= SL_DONE;
               end else if (bad_r[s]) begin
@@ -679,25 +715,27 @@ module abx_acc
     if (!i_rst_n) begin
       cksum_pending_r <= '0;
     end else begin
-      cksum_pending_r <= cksum_pending_r - 2'(cksum_pending_r != '0) + 2'(cksum_hit[0]) +
-          2'(cksum_hit[1]);
+      cksum_pending_r <= cksum_pending_r - PENDING_W'(cksum_pending_r != '0) +
+          PENDING_W'($countones(cksum_hit));
     end
   end
 
   assign o_cnt_cksum = cksum_pending_r != '0;
 
   // Report poisoned preloads and tile-buffer parity at writeback, once a pass
-  logic [SLOTS-1:0] poison_hit;
-  logic             err_pick;
+  logic      [SLOTS-1:0] poison_hit;
+  slot_idx_t             err_pick;
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      poison_hit[s] = rsp_expect && rsp_slot == 1'(s) && i_sp_rsp.poison;
+    err_pick = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      poison_hit[s] = rsp_expect && rsp_slot == slot_idx_t'(s) && i_sp_rsp.poison;
       err_want[s]   = (poison_hit[s] || parity_hit[s]) && !err_sent_r[s] && !slot_aborted[s];
+      if (err_want[s]) begin
+        err_pick = slot_idx_t'(s);
+      end
     end
   end
-
-  assign err_pick = !err_want[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -715,7 +753,7 @@ module abx_acc
       for (int s = 0; s < SLOTS; s++) begin
         if (lane_start[s]) begin
           err_sent_r[s] <= 1'b0;
-        end else if (err_want[s] && err_pick == 1'(s)) begin
+        end else if (err_want[s] && err_pick == slot_idx_t'(s)) begin
           err_sent_r[s] <= 1'b1;
         end
       end
@@ -757,7 +795,21 @@ module abx_acc
   assert property (pre_ready_r |-> state_r[next_r] == SL_FREE);
 
   // Passes finish in order, one at a time
-  assert property (done_fire |-> state_r[!head_r] != SL_DONE);
+  logic other_done;
+  logic all_free;
+  always_comb begin
+    other_done = 1'b0;
+    all_free   = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_idx_t'(s) != head_r && state_r[s] == SL_DONE) begin
+        other_done = 1'b1;
+      end
+      if (state_r[s] != SL_FREE) begin
+        all_free = 1'b0;
+      end
+    end
+  end
+  assert property (done_fire |-> !other_done);
 
   // A dropped pass is one of an aborted job that waits for its drains
   logic skip_hit;
@@ -772,7 +824,11 @@ module abx_acc
   end
   assert property (i_skip_valid |-> skip_hit);
   assert property (accept |-> state_r[next_r] == SL_FREE);
-  assert property (state_r[head_r] == SL_FREE |-> state_r[!head_r] == SL_FREE);
+  assert property (state_r[head_r] == SL_FREE |-> all_free);
+
+  // Writeback and stream take only a loaded row
+  assert property (wb_take |-> row_valid_r);
+  assert property (o_out_valid && state_r[head_r] == SL_STREAM |-> row_valid_r);
 `endif
 
 endmodule

@@ -15,11 +15,11 @@ module abx_acc_lane
     input  logic       [     SLOTS-1:0]                 i_pre_begin,
     input  logic       [     SLOTS-1:0]                 i_release_loads,
     input  logic                                        i_pre_valid,
-    input  logic                                        i_pre_slot,
+    input  logic       [    SLOT_W-1:0]                 i_pre_slot,
     input  logic       [LINE_IDX_W-1:0]                 i_pre_line,
     input  logic       [ LINE_VALS-1:0][          31:0] i_pre_data,
     input  logic                                        i_pre_sum_valid,
-    input  logic                                        i_pre_sum_slot,
+    input  logic       [    SLOT_W-1:0]                 i_pre_sum_slot,
     input  logic       [          31:0]                 i_pre_sum,
     input  drain_t                                      i_drain,
     input  chk_t                                        i_chk,
@@ -34,7 +34,7 @@ module abx_acc_lane
 
   localparam int unsigned FOLD_LAT = FP_ENABLE ? FP_ADD_LAT : 1;
   localparam int unsigned CVT_LAT = FP_ENABLE ? 3 : 0;
-  localparam int unsigned STASH_W = 1 + COL_IDX_W + 32;
+  localparam int unsigned STASH_W = SLOT_W + COL_IDX_W + 32;
   localparam int unsigned FLIGHT_W = $clog2(STASH_DEPTH + CVT_LAT + FOLD_LAT + 4);
   localparam int unsigned PEND_W = 3;
   localparam int unsigned CHK_WAIT = 15;
@@ -67,9 +67,9 @@ module abx_acc_lane
   // Arrival side
   drain_t                                          drain_r;
   chk_t                                            chk_r;
-  logic                                            cur_r;
+  logic   [            SLOT_W-1:0]                 cur_r;
   logic   [         COL_IDX_W-1:0]                 col_r;
-  logic                                            owner_r;
+  logic   [            SLOT_W-1:0]                 owner_r;
   logic                                            owned_r;
   logic   [        PASS_SEQ_W-1:0]                 block_seq_r;
   logic                                            block_last_r;
@@ -79,7 +79,7 @@ module abx_acc_lane
   // Check value pairing
   logic                                            sum_hold_valid_r;
   logic   [             CHK_W-1:0]                 sum_hold_r;
-  logic                                            sum_hold_owner_r;
+  logic   [            SLOT_W-1:0]                 sum_hold_owner_r;
   logic                                            sum_hold_last_r;
   logic   [        PASS_SEQ_W-1:0]                 sum_hold_seq_r;
   logic   [$clog2(CHK_WAIT+1)-1:0]                 sum_wait_r;
@@ -104,9 +104,10 @@ module abx_acc_lane
   logic                  block_start;
   logic                  block_end;
   logic                  broken;
-  logic                  owner;
+  logic [    SLOT_W-1:0] owner;
   logic                  owned;
   logic                  switch_pass;
+  logic [     SLOTS-1:0] passed_over;
   logic                  owner_fp;
   logic [PASS_SEQ_W-1:0] value_seq;
   logic [   BLOCK_W-1:0] blocks_next;
@@ -119,20 +120,30 @@ module abx_acc_lane
   assign broken = !drain_r.valid && col_r != '0;
   assign value_seq = drain_r.pass_seq;
 
+  // Slots are started in pass order, so a block that belongs to a later slot than the
+  // current one means the passes in between lost their drains.
   always_comb begin
+    logic [SLOT_W-1:0] candidate;
+    logic [ SLOTS-1:0] earlier;
     owner = owner_r;
     owned = owned_r;
     switch_pass = 1'b0;
+    passed_over = '0;
+    candidate = cur_r;
+    earlier = '0;
     if (block_start) begin
       owner = cur_r;
       owned = 1'b0;
-      if (i_slot[cur_r].active && !arrived_r[cur_r] && i_slot[cur_r].seq == value_seq) begin
-        owned = 1'b1;
-      end else if (i_slot[!cur_r].active && !arrived_r[!cur_r] &&
-                   i_slot[!cur_r].seq == value_seq) begin
-        owner = !cur_r;
-        owned = 1'b1;
-        switch_pass = 1'b1;
+      for (int d = 0; d < SLOTS; d++) begin
+        if (!owned && i_slot[candidate].active && !arrived_r[candidate] &&
+            i_slot[candidate].seq == value_seq) begin
+          owner = candidate;
+          owned = 1'b1;
+          switch_pass = d != 0;
+          passed_over = earlier;
+        end
+        earlier[candidate] = 1'b1;
+        candidate = slot_after(candidate);
       end
     end
   end
@@ -150,9 +161,9 @@ module abx_acc_lane
   // Walk columns and blocks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_r <= 1'b0;
+      cur_r <= '0;
       col_r <= '0;
-      owner_r <= 1'b0;
+      owner_r <= '0;
       owned_r <= 1'b0;
       block_seq_r <= '0;
       block_last_r <= 1'b0;
@@ -178,10 +189,10 @@ module abx_acc_lane
         mx_ptr_r <= mx_ptr_r + 1'b1;
       end
       if (skip_pass) begin
-        cur_r <= !cur_r;
+        cur_r <= slot_after(cur_r);
       end
       if (pass_end) begin
-        cur_r <= !owner;
+        cur_r <= slot_after(owner);
       end
     end
   end
@@ -197,13 +208,13 @@ module abx_acc_lane
   logic                  chk_in_valid;
   logic                  pair;
   logic [     CHK_W-1:0] pair_sum;
-  logic                  pair_owner;
+  logic [    SLOT_W-1:0] pair_owner;
   logic [PASS_SEQ_W-1:0] pair_seq;
   logic                  pair_last;
   chk_t                  pair_chk;
   logic                  sum_mismatch;
   logic                  sum_orphan;
-  logic                  sum_bad_slot;
+  logic [    SLOT_W-1:0] sum_bad_slot;
   logic                  chk_orphan;
   logic                  sum_timeout;
   logic [PASS_SEQ_W-1:0] block_seq_now;
@@ -231,7 +242,7 @@ module abx_acc_lane
     if (!i_rst_n) begin
       sum_hold_valid_r <= 1'b0;
       sum_hold_r <= '0;
-      sum_hold_owner_r <= 1'b0;
+      sum_hold_owner_r <= '0;
       sum_hold_last_r <= 1'b0;
       sum_hold_seq_r <= '0;
       sum_wait_r <= '0;
@@ -271,7 +282,7 @@ module abx_acc_lane
       for (int s = 0; s < SLOTS; s++) begin
         if (i_start[s]) begin
           chk_value_r[s] <= '0;
-        end else if (pair && pair_owner == 1'(s)) begin
+        end else if (pair && pair_owner == SLOT_W'(s)) begin
           chk_value_r[s] <= pair_chk.data[31:0];
         end
       end
@@ -290,7 +301,7 @@ module abx_acc_lane
   // Convert, then queue the values that wait for their partial sum
   logic                             cvt_in;
   logic                             cvt_valid;
-  logic                             cvt_slot;
+  logic [               SLOT_W-1:0] cvt_slot;
   logic [            COL_IDX_W-1:0] cvt_col;
   logic [                     31:0] cvt_value;
   logic                             stash_ready;
@@ -299,14 +310,14 @@ module abx_acc_lane
   logic                             stash_pop;
   logic [$clog2(STASH_DEPTH+1)-1:0] stash_count;
   logic [              STASH_W-1:0] stash_head;
-  logic                             head_slot;
+  logic [               SLOT_W-1:0] head_slot;
   logic [            COL_IDX_W-1:0] head_col;
   logic [                     31:0] head_value;
 
   assign cvt_in = drain_r.valid && owned;
 
   if (FP_ENABLE) begin : g_cvt
-    localparam int unsigned TAG_W = 2 + COL_IDX_W + 32;
+    localparam int unsigned TAG_W = 1 + SLOT_W + COL_IDX_W + 32;
     logic    [TAG_W-1:0] tag_out;
     fp32_t               fp_value;
     fp_exp_t             exponent;
@@ -333,7 +344,7 @@ module abx_acc_lane
         .o_tag     (tag_out)
     );
 
-    assign cvt_slot  = tag_out[TAG_W-2];
+    assign cvt_slot  = tag_out[32+COL_IDX_W+:SLOT_W];
     assign cvt_col   = tag_out[32+:COL_IDX_W];
     assign cvt_value = tag_out[TAG_W-1] ? fp_value : tag_out[31:0];
   end else begin : g_int
@@ -364,13 +375,13 @@ module abx_acc_lane
       .o_count(stash_count)
   );
 
-  assign head_slot  = stash_head[STASH_W-1];
+  assign head_slot  = stash_head[32+COL_IDX_W+:SLOT_W];
   assign head_col   = stash_head[32+:COL_IDX_W];
   assign head_value = stash_head[31:0];
 
   // Fold a value once its line is loaded and no fold of that entry is in flight
   logic [    FOLD_LAT:0]                hazard_valid_r;
-  logic [    FOLD_LAT:0]                hazard_slot_r;
+  logic [    FOLD_LAT:0][   SLOT_W-1:0] hazard_slot_r;
   logic [    FOLD_LAT:0][COL_IDX_W-1:0] hazard_col_r;
   logic                                 hazard;
   logic [LINE_IDX_W-1:0]                head_line;
@@ -402,7 +413,7 @@ module abx_acc_lane
 
   // Read the partial sum
   logic                   fold_valid_r;
-  logic                   fold_slot_r;
+  logic   [   SLOT_W-1:0] fold_slot_r;
   logic   [COL_IDX_W-1:0] fold_col_r;
   logic                   fold_fp_r;
   entry_t                 fold_old_r;
@@ -430,7 +441,7 @@ module abx_acc_lane
   assign fold_parity_bad = fold_valid_r && entry_bad(fold_old_r);
 
   // Add: INT32 with wrap-around, or FP32 to nearest even
-  localparam int unsigned FOLD_TAG_W = 1 + COL_IDX_W;
+  localparam int unsigned FOLD_TAG_W = SLOT_W + COL_IDX_W;
   logic                   int_valid;
   logic  [FOLD_TAG_W-1:0] int_tag;
   logic  [          31:0] int_sum;
@@ -438,7 +449,7 @@ module abx_acc_lane
   logic  [FOLD_TAG_W-1:0] fp_tag;
   fp32_t                  fp_sum;
   logic                   write_valid;
-  logic                   write_slot;
+  logic  [    SLOT_W-1:0] write_slot;
   logic  [ COL_IDX_W-1:0] write_col;
   logic  [          31:0] write_value;
 
@@ -475,7 +486,7 @@ module abx_acc_lane
   end
 
   assign write_valid = int_valid || fp_valid;
-  assign write_slot  = fp_valid ? fp_tag[FOLD_TAG_W-1] : int_tag[FOLD_TAG_W-1];
+  assign write_slot  = fp_valid ? fp_tag[COL_IDX_W+:SLOT_W] : int_tag[COL_IDX_W+:SLOT_W];
   assign write_col   = fp_valid ? fp_tag[COL_IDX_W-1:0] : int_tag[COL_IDX_W-1:0];
   assign write_value = fp_valid ? fp_sum : int_sum;
 
@@ -496,54 +507,81 @@ module abx_acc_lane
 
   // Check the new partial sums of an integer pass against the check value
   logic                   verify_busy_r;
-  logic                   verify_slot_r;
+  logic                   verify_read_r;
+  logic   [   SLOT_W-1:0] verify_slot_r;
   logic   [COL_IDX_W-1:0] verify_col_r;
+  logic                   verify_entry_valid_r;
+  logic                   verify_entry_last_r;
+  entry_t                 verify_entry_r;
   logic   [         31:0] verify_sum_r;
   logic   [    SLOTS-1:0] fold_done;
   logic   [    SLOTS-1:0] verify_want;
   logic                   verify_start;
-  logic                   verify_pick;
-  entry_t                 verify_entry;
+  logic   [   SLOT_W-1:0] verify_pick;
   logic                   verify_last;
   logic                   verify_parity_bad;
   logic                   verify_mismatch;
   logic   [         31:0] verify_total;
 
   always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
+    verify_pick = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       fold_done[s] = i_slot[s].active && arrived_r[s] && flight_r[s] == '0 &&
-          !(sum_hold_valid_r && sum_hold_owner_r == 1'(s));
+          !(sum_hold_valid_r && sum_hold_owner_r == SLOT_W'(s));
       verify_want[s] = fold_done[s] && !i_slot[s].is_fp && !i_slot[s].skipped &&
           !verified_r[s] && (&loaded_r[s]) && sum_pend_r[s] == '0;
+      if (verify_want[s]) begin
+        verify_pick = SLOT_W'(s);
+      end
     end
   end
 
+  // Read one entry a cycle into a register, then sum it, so the buffer read stays off the adders
   assign verify_start = !verify_busy_r && (verify_want != '0);
-  assign verify_pick = !verify_want[0];
-  assign verify_entry = buf_r[verify_slot_r][verify_col_r];
-  assign verify_last = verify_busy_r && verify_col_r == LAST_COL;
-  assign verify_parity_bad = verify_busy_r && entry_bad(verify_entry);
-  assign verify_total = verify_sum_r + verify_entry[31:0];
+  assign verify_last = verify_entry_valid_r && verify_entry_last_r;
+  assign verify_parity_bad = verify_entry_valid_r && entry_bad(verify_entry_r);
+  assign verify_total = verify_sum_r + verify_entry_r[31:0];
   assign verify_mismatch = verify_last &&
       verify_total != pre_sum_r[verify_slot_r] + chk_value_r[verify_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       verify_busy_r <= 1'b0;
-      verify_slot_r <= 1'b0;
-      verify_col_r  <= '0;
-      verify_sum_r  <= '0;
-    end else if (verify_start) begin
-      verify_busy_r <= 1'b1;
-      verify_slot_r <= verify_pick;
-      verify_col_r  <= '0;
-      verify_sum_r  <= '0;
-    end else if (verify_busy_r) begin
-      verify_col_r <= verify_col_r + 1'b1;
-      verify_sum_r <= verify_total;
-      if (verify_last) begin
-        verify_busy_r <= 1'b0;
+      verify_read_r <= 1'b0;
+      verify_slot_r <= '0;
+      verify_col_r <= '0;
+      verify_entry_valid_r <= 1'b0;
+      verify_entry_last_r <= 1'b0;
+      verify_sum_r <= '0;
+    end else begin
+      verify_entry_valid_r <= verify_read_r;
+      verify_entry_last_r  <= verify_col_r == LAST_COL;
+      if (verify_start) begin
+        verify_busy_r <= 1'b1;
+        verify_read_r <= 1'b1;
+        verify_slot_r <= verify_pick;
+        verify_col_r  <= '0;
+        verify_sum_r  <= '0;
+      end else begin
+        if (verify_read_r) begin
+          verify_col_r <= verify_col_r + 1'b1;
+          if (verify_col_r == LAST_COL) begin
+            verify_read_r <= 1'b0;
+          end
+        end
+        if (verify_entry_valid_r) begin
+          verify_sum_r <= verify_total;
+        end
+        if (verify_last) begin
+          verify_busy_r <= 1'b0;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (verify_read_r) begin
+      verify_entry_r <= buf_r[verify_slot_r][verify_col_r];
     end
   end
 
@@ -554,11 +592,13 @@ module abx_acc_lane
     if (block_start && !owned && i_slot[cur_r].active) begin
       bad_set[cur_r] = 1'b1;
     end
-    if (switch_pass && !arrived_r[cur_r]) begin
-      if (!i_slot[cur_r].skipped) begin
-        bad_set[cur_r] = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (switch_pass && passed_over[s] && !arrived_r[s]) begin
+        if (!i_slot[s].skipped) begin
+          bad_set[s] = 1'b1;
+        end
+        arrived_set[s] = 1'b1;
       end
-      arrived_set[cur_r] = 1'b1;
     end
     if (skip_pass) begin
       arrived_set[cur_r] = 1'b1;
@@ -612,8 +652,8 @@ module abx_acc_lane
           blocks_r[s] <= '0;
           flight_r[s] <= '0;
           verified_r[s] <= 1'b0;
-          sum_pend_r[s] <= sum_pend_r[s] - PEND_W'(i_pre_sum_valid && i_pre_sum_slot == 1'(s));
-          if (i_pre_sum_valid && i_pre_sum_slot == 1'(s)) begin
+          sum_pend_r[s] <= sum_pend_r[s] - PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
+          if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
             pre_sum_r[s] <= pre_sum_r[s] + i_pre_sum;
           end
         end else if (i_start[s]) begin
@@ -636,20 +676,20 @@ module abx_acc_lane
           if (bad_set[s]) begin
             bad_r[s] <= 1'b1;
           end
-          if (block_end && owned && owner == 1'(s)) begin
+          if (block_end && owned && owner == SLOT_W'(s)) begin
             blocks_r[s] <= blocks_next;
           end
           flight_r[s] <= flight_r[s] + FLIGHT_W'(flight_inc[s]) - FLIGHT_W'(flight_dec[s]);
           sum_pend_r[s] <= sum_pend_r[s] +
-              PEND_W'(i_pre_valid && i_pre_slot == 1'(s)) -
-              PEND_W'(i_pre_sum_valid && i_pre_sum_slot == 1'(s));
-          if (i_pre_sum_valid && i_pre_sum_slot == 1'(s)) begin
+              PEND_W'(i_pre_valid && i_pre_slot == SLOT_W'(s)) -
+              PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
+          if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
             pre_sum_r[s] <= pre_sum_r[s] + i_pre_sum;
           end
-          if (verify_last && verify_slot_r == 1'(s)) begin
+          if (verify_last && verify_slot_r == SLOT_W'(s)) begin
             verified_r[s] <= 1'b1;
           end
-          if (i_pre_valid && i_pre_slot == 1'(s)) begin
+          if (i_pre_valid && i_pre_slot == SLOT_W'(s)) begin
             loaded_r[s][i_pre_line] <= 1'b1;
           end
           if (i_release_loads[s]) begin
@@ -666,12 +706,12 @@ module abx_acc_lane
       if (i_start[s] && !i_start_keep) begin
         buf_r[s] <= '0;
       end else begin
-        if (i_pre_valid && i_pre_slot == 1'(s)) begin
+        if (i_pre_valid && i_pre_slot == SLOT_W'(s)) begin
           for (int v = 0; v < LINE_VALS; v++) begin
             buf_r[s][int'(i_pre_line)*LINE_VALS+v] <= make_entry(i_pre_data[v]);
           end
         end
-        if (write_valid && write_slot == 1'(s)) begin
+        if (write_valid && write_slot == SLOT_W'(s)) begin
           buf_r[s][write_col] <= make_entry(write_value);
         end
       end

@@ -5,8 +5,11 @@ package abx_acc_pkg;
   import abx_cfg_pkg::*;
   import abx_pkg::*;
 
-  // Tile buffer geometry
-  localparam int unsigned SLOTS = 2;
+  // Tile buffer geometry. A slot is taken when the feeder queues its pass, about a pass
+  // ahead of the array, and is held past the pass end to settle and to write back or
+  // stream, so it takes three slots to keep passes back to back.
+  localparam int unsigned SLOTS = 3;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned LINE_VALS = LINE_BYTES / 4;
   localparam int unsigned ROW_LINES = PSUM_ROW_LINES;
   localparam int unsigned LINE_IDX_W = (ROW_LINES > 1) ? $clog2(ROW_LINES) : 1;
@@ -30,6 +33,13 @@ package abx_acc_pkg;
   // FP block sums in units of 2^-18 (E4M3) and 2^-2 (MXFP4)
   localparam int unsigned E4M3_UNIT = 18;
   localparam int unsigned MXFP4_UNIT = 2;
+
+  // Tile buffer slot index
+  typedef logic [SLOT_W-1:0] slot_idx_t;
+
+  function automatic slot_idx_t slot_after(slot_idx_t slot);
+    return (slot == slot_idx_t'(SLOTS - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
   // What a lane needs to know about the pass in a slot
   typedef struct packed {

@@ -736,19 +736,19 @@ module tb_acc;
 
   // Upset a bit inside the unit at the moment the fault needs
   task automatic inject_later(pass_rec p);
-    int start;
-    int slot;
+    int                     start;
+    abx_acc_pkg::slot_idx_t slot;
     start = cycle;
     while (!p.accepted && !p.aborted && cycle - start < TIMEOUT) @(posedge i_clk);
     if (p.aborted) begin
       return;
     end
     @(posedge i_clk);
-    slot = p.slot;
+    slot = abx_acc_pkg::slot_idx_t'(p.slot);
     case (p.fault)
       FAULT_TILE_PARITY: begin
         // Break the parity of the last entry of line 0 once lane 0 starts folding
-        while (!(u_dut.g_lane[0].u_lane.fold_valid_r && u_dut.g_lane[0].u_lane.fold_slot_r == 1'(slot)) &&
+        while (!(u_dut.g_lane[0].u_lane.fold_valid_r && u_dut.g_lane[0].u_lane.fold_slot_r == slot) &&
                cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end
@@ -757,7 +757,7 @@ module tb_acc;
       end
       FAULT_FOLD: begin
         // Change a folded sum with its parity, so only the check after the fold sees it
-        while (!(u_dut.g_lane[0].u_lane.verify_busy_r && u_dut.g_lane[0].u_lane.verify_slot_r == 1'(slot)) &&
+        while (!(u_dut.g_lane[0].u_lane.verify_busy_r && u_dut.g_lane[0].u_lane.verify_slot_r == slot) &&
                cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end
