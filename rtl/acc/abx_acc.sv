@@ -613,8 +613,9 @@ module abx_acc
         if (slot_aborted[s]) begin
           aborted_r[s] <= 1'b1;
         end
-        // A pass of an aborted job that the feeder dropped sends no drains
-        if (i_skip_valid && state_r[s] == SL_RUN &&
+        // A pass of an aborted job that the feeder dropped sends no drains. A report that
+        // names a live pass can only come from an upset and is ignored.
+        if (i_skip_valid && state_r[s] == SL_RUN && slot_aborted[s] &&
             pass_r[s].id[PASS_SEQ_W-1:0] == i_skip_seq) begin
           skipped_r[s] <= 1'b1;
         end
@@ -822,7 +823,9 @@ module abx_acc
       end
     end
   end
-  assert property (i_skip_valid |-> skip_hit);
+  a_skip_aborted :
+  assert property (i_skip_valid |-> skip_hit)
+  else $error("abx_acc: drop report for pass %0d, not an aborted one", i_skip_seq);
   assert property (accept |-> state_r[next_r] == SL_FREE);
   assert property (state_r[head_r] == SL_FREE |-> all_free);
 

@@ -457,18 +457,25 @@ module abx_feed
   assign skip = emit_valid && ptr.kill[emit_idx] && ptr.write_a != ptr.emit &&
       ptr.write_b != ptr.emit;
 
-  // Name a dropped pass to the accumulator, which then retires it without drains
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_skip_valid <= 1'b0;
-      o_skip_seq   <= '0;
-    end else begin
-      o_skip_valid <= skip;
-      if (skip) begin
-        o_skip_seq <= table_fixed[emit_idx].seq;
-      end
-    end
-  end
+  // Name a dropped pass to the accumulator, which then retires it without drains. The
+  // report is voted because a lost one hangs an accumulator slot and a false one cuts a
+  // pass short.
+  logic [PASS_SEQ_W:0] skip_nxt;
+  logic [PASS_SEQ_W:0] skip_r;
+
+  assign skip_nxt = skip ? {1'b1, table_fixed[emit_idx].seq} : '0;
+
+  abx_feed_vote #(
+      .WIDTH(PASS_SEQ_W + 1)
+  ) u_skip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (skip_nxt),
+      .o_q    (skip_r)
+  );
+
+  assign o_skip_valid = skip_r[PASS_SEQ_W];
+  assign o_skip_seq   = skip_r[PASS_SEQ_W-1:0];
 
   // Latch the pass at its first chunk and walk the slots of each chunk
   // in the drain half

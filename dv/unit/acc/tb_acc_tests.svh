@@ -151,6 +151,42 @@ task automatic run_skip(string name, fmt_in_e fmt);
   report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
 endtask
 
+// A drop report naming a pass of a live job, as an upset would send it, is ignored and the
+// pass ends exact
+task automatic run_false_skip(string name, fmt_in_e fmt);
+  int      bad_before;
+  int      start;
+  pass_rec live;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  live = make_pass(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, 0, ARRAY_ROWS, ARRAY_COLS,
+                   K_STEP, 1'b1, 1'b1, 0, 0, 1'b1, 1'b1);
+  issue(live, 1'b0);
+  start = cycle;
+  while (!live.accepted && cycle - start < TIMEOUT) @(posedge i_clk);
+  if (!live.accepted) begin
+    outcome_bad++;
+    $display("ERROR %s: the pass was never accepted", name);
+  end
+
+  // Send the false report with the unit's protocol assertion off for its one cycle.
+  // The simulator turns off every assertion whatever scope $assertoff names, so the
+  // window is kept to that cycle.
+  @(negedge i_clk);
+  if (u_dut.state_r[live.slot] != u_dut.SL_RUN) begin
+    outcome_bad++;
+    $display("ERROR %s: pass %0d is not waiting for drains", name, live.pass.id);
+  end
+  $display("%s: false drop report for pass %0d", name, live.pass.id);
+  $assertoff(0, tb_acc.u_dut.a_skip_aborted);
+  i_skip_valid = 1'b1;
+  i_skip_seq   = live.pass.id[PASS_SEQ_W-1:0];
+  @(negedge i_clk);
+  i_skip_valid = 1'b0;
+  $asserton(0, tb_acc.u_dut.a_skip_aborted);
+  drain_passes(name);
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
 task automatic run_tests();
   fmt_in_e fp_fmts[2] = '{FMT_E4M3, FMT_MXFP4};
 
@@ -229,6 +265,11 @@ task automatic run_tests();
   run_skip("dropped pass, then clean passes, integer", FMT_INT8);
   if (FP_ENABLE) begin
     run_skip("dropped pass, then clean passes, FP", FMT_MXFP4);
+  end
+
+  run_false_skip("drop report for a live pass, integer", FMT_INT8);
+  if (FP_ENABLE) begin
+    run_false_skip("drop report for a live pass, FP", FMT_E4M3);
   end
 
   report("scratchpad accesses stay in the partial-sum region", stray_sp);
