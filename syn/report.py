@@ -98,7 +98,7 @@ def main():
             slack, levels, _, _ = timing[unit]["paths"][0]
             slack, levels, failing = f"{slack:.1f}", str(levels), timing[unit]["failing"]
         else:
-            slack = levels = failing = "not timed"
+            slack, levels, failing = "not timed", "-", "-"
             failed = True
         lines.append(f"| {unit:<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
                      f"| {slack:>14} | {levels:>6} | {failing:>17} |")
