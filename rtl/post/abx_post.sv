@@ -30,7 +30,7 @@ module abx_post
 );
 
   // Lane pipeline depth and output queue
-  localparam int unsigned LANE_LAT = 13;
+  localparam int unsigned LANE_LAT = 14;
   localparam int unsigned OUT_DEPTH = LANE_LAT + 3;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned IN_DEPTH = 2;

@@ -12,7 +12,7 @@ module abx_post_fp_mul
     output fp32_t o_product
 );
 
-  localparam int unsigned LAT = 4;
+  localparam int unsigned LAT = 5;
   localparam int unsigned HALF_W = 12;
 
   // Stage 1: partial products of the 24 x 24 significand multiply
@@ -32,15 +32,24 @@ module abx_post_fp_mul
   fp_exp_t                  s2_exp_r;
   logic     [    MAG_W-1:0] s2_product_r;
 
-  // Stage 3: normalize
+  // Stage 3: leading zeros and exponent
   logic                     s3_valid_r;
   logic                     s3_special_r;
   fp32_t                    s3_special_value_r;
-  fp_norm_t                 s3_norm_r;
+  logic                     s3_sign_r;
+  logic     [     LZ_W-1:0] s3_zeros_r;
+  fp_exp_t                  s3_top_exp_r;
+  logic     [    MAG_W-1:0] s3_product_r;
 
-  // Stage 4: round
+  // Stage 4: normalize
   logic                     s4_valid_r;
-  fp32_t                    s4_product_r;
+  logic                     s4_special_r;
+  fp32_t                    s4_special_value_r;
+  fp_norm_t                 s4_norm_r;
+
+  // Stage 5: round
+  logic                     s5_valid_r;
+  fp32_t                    s5_product_r;
 
   // Catch NaN, infinity and zero operands
   logic                     sign;
@@ -109,7 +118,8 @@ module abx_post_fp_mul
     end
   end
 
-  // Normalize; the leading one at bit 47 - zeros has biased exponent ea + eb - zeros - 126
+  // Count the leading zeros; the leading one at bit 47 - zeros has biased exponent
+  // ea + eb - zeros - 126
   logic    [LZ_W-1:0] zeros;
   fp_exp_t            top_exp;
 
@@ -128,11 +138,15 @@ module abx_post_fp_mul
     if (s2_valid_r) begin
       s3_special_r <= s2_special_r;
       s3_special_value_r <= s2_special_value_r;
-      s3_norm_r <= fp_normalize(s2_sign_r, s2_product_r, zeros, top_exp);
+      s3_sign_r <= s2_sign_r;
+      s3_zeros_r <= zeros;
+      s3_top_exp_r <= top_exp;
+      s3_product_r <= s2_product_r;
     end
   end
 
-  // Round once
+  // Normalize in a stage of its own, because the leading-zero count and the
+  // shift it drives do not fit one cycle together
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
@@ -143,12 +157,29 @@ module abx_post_fp_mul
 
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
-      s4_product_r <= s3_special_r ? s3_special_value_r : fp_round(s3_norm_r);
+      s4_special_r <= s3_special_r;
+      s4_special_value_r <= s3_special_value_r;
+      s4_norm_r <= fp_normalize(s3_sign_r, s3_product_r, s3_zeros_r, s3_top_exp_r);
     end
   end
 
-  assign o_valid   = s4_valid_r;
-  assign o_product = s4_product_r;
+  // Round once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
+      s5_product_r <= s4_special_r ? s4_special_value_r : fp_round(s4_norm_r);
+    end
+  end
+
+  assign o_valid   = s5_valid_r;
+  assign o_product = s5_product_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

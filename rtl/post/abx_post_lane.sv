@@ -19,9 +19,9 @@ module abx_post_lane
     output logic     [31:0] o_value
 );
 
-  // Stage counts: convert 2, multiply 4, add 4, activate 1, output 2
+  // Stage counts: convert 2, multiply 5, add 4, activate 1, output 2
   localparam int unsigned CVT_LAT = 2;
-  localparam int unsigned MUL_LAT = 4;
+  localparam int unsigned MUL_LAT = 5;
   localparam int unsigned SIDE_LAT = CVT_LAT + MUL_LAT;
   localparam int unsigned LAT = SIDE_LAT + FP_ADD_LAT + 3;
 
