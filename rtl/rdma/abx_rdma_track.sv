@@ -67,44 +67,46 @@ module abx_rdma_track
   logic [ RD_ENTRIES-1:0]                  free_onehot;
   localparam int unsigned QUEUE_IDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
-  logic      [ NUM_QUEUES-1:0] burst_dead;
-  logic      [ NUM_QUEUES-1:0] q_dead_operand;
-  logic      [ NUM_QUEUES-1:0] q_fence;
-  qid_t      [    NUM_CTX-1:0] ctx_qid_r;
-  logic                        ring_walk;
-  ctx_t                        ring_ctx;
-  logic                        ring_dead;
-  logic      [ NUM_QUEUES-1:0] burst_want;
-  logic      [ NUM_QUEUES-1:0] burst_grant;
-  logic      [QUEUE_IDX_W-1:0] burst_idx;
-  logic                        burst_any;
-  rd_burst_t                   burst;
-  logic                        ring_go;
-  logic                        burst_go;
-  logic                        alloc;
-  logic      [   ID_SEL_W-1:0] alloc_id;
-  qid_t                        alloc_qid;
-  rd_entry_t                   alloc_entry;
+  logic      [ NUM_QUEUES-1:0]              burst_dead;
+  logic      [ NUM_QUEUES-1:0]              q_dead_operand;
+  logic      [ NUM_QUEUES-1:0]              q_dead_entry;
+  logic      [ NUM_QUEUES-1:0][NUM_CTX-1:0] q_ctx_entry;
+  logic      [ NUM_QUEUES-1:0]              q_fence;
+  qid_t      [    NUM_CTX-1:0]              ctx_qid_r;
+  logic                                     ring_walk;
+  ctx_t                                     ring_ctx;
+  logic                                     ring_dead;
+  logic      [ NUM_QUEUES-1:0]              burst_want;
+  logic      [ NUM_QUEUES-1:0]              burst_grant;
+  logic      [QUEUE_IDX_W-1:0]              burst_idx;
+  logic                                     burst_any;
+  rd_burst_t                                burst;
+  logic                                     ring_go;
+  logic                                     burst_go;
+  logic                                     alloc;
+  logic      [   ID_SEL_W-1:0]              alloc_id;
+  qid_t                                     alloc_qid;
+  rd_entry_t                                alloc_entry;
 
-  logic                        r_known_id;
-  logic      [   ID_SEL_W-1:0] r_sel;
-  logic                        r_empty;
-  logic                        r_operand;
-  logic                        r_match;
-  logic                        r_take;
-  logic      [    ENTRY_W-1:0] r_idx;
+  logic                                     r_known_id;
+  logic      [   ID_SEL_W-1:0]              r_sel;
+  logic                                     r_empty;
+  logic                                     r_operand;
+  logic                                     r_match;
+  logic                                     r_take;
+  logic      [    ENTRY_W-1:0]              r_idx;
 
-  logic                        s1_valid_r;
-  logic      [    ENTRY_W-1:0] s1_idx_r;
-  logic      [   ID_SEL_W-1:0] s1_id_r;
-  logic      [            7:0] s1_beat_r;
-  logic                        s1_last_r;
-  logic                        s1_err_r;
-  line_t                       s1_data_r;
-  rd_entry_t                   s1_entry;
-  logic                        s1_retire;
-  logic                        stray_r;
-  logic      [   AXI_ID_W-1:0] stray_id_r;
+  logic                                     s1_valid_r;
+  logic      [    ENTRY_W-1:0]              s1_idx_r;
+  logic      [   ID_SEL_W-1:0]              s1_id_r;
+  logic      [            7:0]              s1_beat_r;
+  logic                                     s1_last_r;
+  logic                                     s1_err_r;
+  line_t                                    s1_data_r;
+  rd_entry_t                                s1_entry;
+  logic                                     s1_retire;
+  logic                                     stray_r;
+  logic      [   AXI_ID_W-1:0]              stray_id_r;
 
   // Pick the lowest free entry
   abx_prio_enc #(
@@ -129,14 +131,26 @@ module abx_rdma_track
     end
   end
 
-  // Fence a queue while one of its jobs is aborted and until its dead reads are back
+  // Fence a queue while one of its jobs is aborted and until its dead reads are back.
+  // The entries are gathered per queue and context before the abort is applied, so
+  // that the abort only passes a short AND-OR on its way to the arbiter.
   always_comb begin
-    q_dead_operand = '0;
-    q_fence = '0;
+    q_dead_entry = '0;
+    q_ctx_entry  = '0;
     for (int e = 0; e < RD_ENTRIES; e++) begin
-      if (valid_r[e] && !ring_r[e] && (dead_r[e] || i_ctx_abort[ctx_r[e]])) begin
-        q_dead_operand[qid_r[e]] = 1'b1;
+      if (valid_r[e] && !ring_r[e]) begin
+        q_ctx_entry[qid_r[e]][ctx_r[e]] = 1'b1;
+        if (dead_r[e]) begin
+          q_dead_entry[qid_r[e]] = 1'b1;
+        end
       end
+    end
+  end
+
+  always_comb begin
+    q_fence = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_dead_operand[q] = q_dead_entry[q] || (q_ctx_entry[q] & i_ctx_abort) != '0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (i_ctx_abort[c]) begin
