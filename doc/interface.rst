@@ -308,7 +308,9 @@ transaction serves, so that an IOMMU can translate per guest. The block reads
 whole beats. A read covers only beats that hold at least one byte the block
 needs, but it can return and discard the other bytes of those beats. Writes set
 strobes on exactly the bytes of D rows, status blocks and ring fields that this
-document says are written, and on no other byte. W beats follow the order of
+document says are written, and on no other byte. How D bytes are grouped into
+bursts is free, and one burst can carry several rows that follow each other in
+memory. W beats follow the order of
 their AW addresses, and the first W beat of a burst may be presented before,
 with or after its AW. o_m_axi_rready and o_m_axi_bready may be low at any time.
 

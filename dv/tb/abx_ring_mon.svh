@@ -392,19 +392,28 @@ class abx_ring_mon;
     end
   endfunction
 
-  // A job write stays inside one D row or the status buffer
+  // A job write stays inside the status buffer, or strobes only bytes of D rows.
+  // One burst may cover several rows that follow each other in memory.
   function bit job_region(abx_job job, abx_axi_wlog write);
     longint unsigned stride = job.cmd.d_stride();
+    longint unsigned row_bytes = job.cmd.d_row_bytes();
     if (write.first_byte >= job.status_addr && write.last_byte < job.status_addr + 16) return 1;
-    foreach (job.d_addr[i]) begin
-      longint unsigned offset;
-      if (write.first_byte < job.d_addr[i] || write.last_byte >= job.d_addr[i] + job.d_len[i])
-        continue;
-      offset = write.first_byte - job.d_addr[i];
-      if (stride != 0 && (offset % stride) + (write.last_byte - write.first_byte) < job.cmd.d_row_bytes())
-        return 1;
+    if (stride == 0) return 0;
+    foreach (write.strb[b]) begin
+      longint unsigned base = write.beat_addr(b);
+      for (int unsigned i = 0; i < write.beat_bytes; i++) begin
+        longint unsigned byte_addr = base + i;
+        bit in_row = 0;
+        if (!write.strb[b][i]) continue;
+        foreach (job.d_addr[d]) begin
+          if (byte_addr >= job.d_addr[d] && byte_addr < job.d_addr[d] + job.d_len[d] &&
+              (byte_addr - job.d_addr[d]) % stride < row_bytes)
+            in_row = 1;
+        end
+        if (!in_row) return 0;
+      end
     end
-    return 0;
+    return 1;
   endfunction
 
   // End-of-test checks, once the engine is idle

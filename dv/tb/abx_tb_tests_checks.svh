@@ -5,6 +5,8 @@ localparam int unsigned ENGINE_ENTRY_FIRST = 2;
 localparam int unsigned ENGINE_NO_REREAD = 4;
 localparam int unsigned ENGINE_CORRUPT_D = 8;
 localparam int unsigned ENGINE_STRAY = 16;
+localparam int unsigned ENGINE_JOIN_D = 32;
+localparam int unsigned ENGINE_GAP_D = 64;
 
 bit [15:0] engine_consumed[int unsigned];
 
@@ -88,12 +90,29 @@ task automatic engine_run(abx_ring_drv ring, int unsigned mode);
         continue;
       end
 
-      // D rows first, then status and used element once D is answered
-      foreach (job.exp_writes[w]) begin
-        bit [7:0] data[$] = job.exp_writes[w].data;
-        if (job.exp_status_valid && job.exp_writes[w].addr == job.exp_status_addr) continue;
-        if ((mode & ENGINE_CORRUPT_D) && w == 0) data[0] = ~data[0];
-        engine_write_range(NUM_QUEUES + q, q, job.exp_writes[w].addr, data, d_tags);
+      // D rows first, then status and used element once D is answered. ENGINE_JOIN_D
+      // writes rows that follow each other in memory as one range, and ENGINE_GAP_D
+      // also joins rows across the bytes between them.
+      begin
+        longint unsigned start = 0;
+        bit [7:0] run[$];
+        foreach (job.exp_writes[w]) begin
+          bit [7:0] data[$] = job.exp_writes[w].data;
+          longint unsigned addr = job.exp_writes[w].addr;
+          longint unsigned run_end = start + run.size();
+          if (job.exp_status_valid && addr == job.exp_status_addr) continue;
+          if ((mode & ENGINE_CORRUPT_D) && w == 0) data[0] = ~data[0];
+          if (run.size() != 0 && addr >= run_end &&
+              (((mode & ENGINE_JOIN_D) && addr == run_end) || (mode & ENGINE_GAP_D))) begin
+            while (start + run.size() < addr) run.push_back(8'h5A);
+            foreach (data[i]) run.push_back(data[i]);
+          end else begin
+            if (run.size() != 0) engine_write_range(NUM_QUEUES + q, q, start, run, d_tags);
+            start = addr;
+            run   = data;
+          end
+        end
+        if (run.size() != 0) engine_write_range(NUM_QUEUES + q, q, start, run, d_tags);
       end
       engine_wait(d_tags);
       if (job.exp_status_valid && !job.exp_status_write_failed) begin
@@ -131,6 +150,8 @@ task automatic test_tb_ring_checks();
       "not covered by avail.idx",
       "idled without reading avail.idx",
       "D byte ",
+      $sformatf("stray write id %0d addr", NUM_QUEUES + 3),
+      "outside every expected write",
       "stray write"
   };
   build_env();
@@ -152,10 +173,13 @@ task automatic test_tb_ring_checks();
   job.cmd.ldd = 9;
   rings[0].build(job, 3);
   rings[0].post(job);
-  engine_run(rings[0], 0);
+  job = small_job("joined_d", 9, 6, 4);
+  rings[0].build(job, 2);
+  rings[0].post(job);
+  engine_run(rings[0], ENGINE_JOIN_D);
   rings[0].drain(50_000);
   monitor.update();
-  abx_tb_report::check(abx_tb_report::errors == 0 && scoreboard.checked == 3,
+  abx_tb_report::check(abx_tb_report::errors == 0 && scoreboard.checked == 4,
                        "checks fail a correct engine");
   $display("[%0t] correct engine: %0d jobs checked, %0d bytes compared, %s", $time,
            scoreboard.checked, scoreboard.bytes_compared, monitor.summary());
@@ -165,6 +189,8 @@ task automatic test_tb_ring_checks();
   for (int q = 1; q < 4; q++) begin
     rings[q].prepare(q == 2 ? 64 : 4);
     job = small_job($sformatf("fault_q%0d", q), 2, 3, 4);
+    // Queue 3 joins its rows across the bytes between them
+    if (q == 3) job.cmd.ldd = 5;
     rings[q].build(job);
     rings[q].post(job);
   end
@@ -175,7 +201,7 @@ task automatic test_tb_ring_checks();
   fork
     engine_run(rings[1], ENGINE_EARLY_USED_IDX);
     engine_run(rings[2], ENGINE_ENTRY_FIRST);
-    engine_run(rings[3], ENGINE_NO_REREAD);
+    engine_run(rings[3], ENGINE_NO_REREAD | ENGINE_GAP_D);
     engine_run(rings[0], ENGINE_CORRUPT_D | ENGINE_STRAY);
   join
   finish_rings(50_000);
