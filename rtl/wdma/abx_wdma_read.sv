@@ -203,13 +203,8 @@ module abx_wdma_read
       end else if (issue_done) begin
         issue_valid_r <= 1'b0;
       end
-      if (i_row_valid && o_row_ready) begin
-        flush_r <= 1'b0;
-      end else if (sp_accept && line_r == issue_r.lines - 1'b1 && issue_r.extra) begin
-        flush_r <= 1'b1;
-      end else if (flush_r) begin
-        flush_r <= 1'b0;
-      end
+      // A dead row skipped beside the last read must not cancel the flush beat
+      flush_r <= sp_accept && line_r == issue_r.lines - 1'b1 && issue_r.extra;
     end
   end
 
@@ -348,6 +343,9 @@ module abx_wdma_read
     i_sp_rsp_valid == (pipe_valid && pipe_token.read));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> db_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_free_r <= WBUF_CNT_W'(WBUF_BEATS));
+
+  // With no burst queued, every beat written has been sent or discarded
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) db_count == '0 |-> filled_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dburst_pop |-> o_dburst_valid && o_dburst_complete);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -314,6 +314,48 @@ task automatic test_abort();
   end_test("abort_mid_store", start_errors);
 endtask
 
+// Abort a job in the cycle in which its row's last line is read and the row
+// after it, now dead, is skipped. The row still needs its flush beat, or every
+// later burst takes the wrong beats.
+task automatic test_abort_beside_flush();
+  int start_errors;
+  int ctxs[$];
+  bit hit;
+  start_errors = errors + u_mem.errors;
+  begin_test("abort_beside_flush_beat");
+  set_mem(90, 90, 90, 1, 60);
+  sp_ready_pct = 80;
+  ctxs.delete();
+  // A pitch one element over the row length moves each row's start in its line
+  make_job(0, 0, 3 * ARRAY_ROWS, SUPER_N, OUT_INT32, 64'(SUPER_N + 1), 1, rand_base());
+  make_job(1, 1, 3 * ARRAY_ROWS, SUPER_N, OUT_INT32, 64'(SUPER_N + 1), 2, rand_base());
+  ctxs = '{0, 1};
+  queue_jobs(ctxs);
+  hit = 1'b0;
+  while (!hit && cycle < 64'd2_900_000) begin
+    @(negedge clk);
+    if (u_dut.u_read.sp_accept && u_dut.u_read.issue_r.extra && int'(u_dut.u_read.issue_r.ctx) == 0
+        && u_dut.u_read.line_r == u_dut.u_read.issue_r.lines - 1'b1 && u_dut.u_read.i_row_valid
+        && int'(u_dut.u_read.i_row.ctx) == 0 && !u_dut.u_read.i_row.end_only
+        && !u_dut.u_read.i_row.rb_last && !u_dut.u_read.second_r) begin
+      ctx_abort[0] <= 1'b1;
+      jobs[0].aborted = 1'b1;
+      jobs[0].abort_cycle = cycle;
+      hit = 1'b1;
+    end
+  end
+  if (!hit) fail("no cycle found with a last line read beside a row to skip");
+  while (!ctx_idle[0] || (rb_valid && int'(rb.ctx) == 0)) @(posedge clk);
+  repeat (2) @(posedge clk);
+  @(negedge clk);
+  ctx_abort[0] <= 1'b0;
+  drain(400000);
+  check_memory();
+  check_quiet();
+  clear_state();
+  end_test("abort_beside_flush_beat", start_errors);
+endtask
+
 // SLVERR and DECERR on D and completion writes
 task automatic test_write_errors();
   int start_errors;
@@ -544,6 +586,7 @@ task automatic run_tests();
   test_cw_not_blocked();
   test_dead_writes();
   test_abort();
+  test_abort_beside_flush();
   test_write_errors();
   test_poison();
   test_stray();
