@@ -295,6 +295,11 @@ module abx_wdma
       .o_data ({b_id, b_resp})
   );
 
+  // A joined burst of a whole page must fit one AXI4 INCR burst
+  if (PAGE_LINES > 256) begin : g_page_check
+    $error("a 4 KiB page holds more than 256 beats");
+  end
+
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_awvalid |->

@@ -22,6 +22,7 @@ package abx_wdma_pkg;
   localparam int unsigned ROW_BYTES_W = $clog2(ROW_BYTES_MAX) + 1;
   localparam int unsigned ROW_LINES_MAX = ROW_BYTES_MAX / LINE_BYTES;
   localparam int unsigned ROW_BEATS_W = $clog2(ROW_LINES_MAX + 2);
+  localparam int unsigned BURST_W = (PAGE_LINE_W + 1 > ROW_BEATS_W) ? PAGE_LINE_W + 1 : ROW_BEATS_W;
   localparam int unsigned RB_ROW_W = ROW_W + 1;
   localparam int unsigned DESC_W = $clog2(MAX_DBUFS);
   localparam int unsigned PITCH_W = 34;
@@ -36,8 +37,9 @@ package abx_wdma_pkg;
   localparam int unsigned NUM_IDS = 2 * NUM_QUEUES;
   localparam int unsigned ID_SEL_W = $clog2(NUM_IDS);
 
-  // Buffers
-  localparam int unsigned WBUF_BEATS = 64;
+  // Buffers. The W buffer holds two pages, so that a joined burst of a whole page
+  // fills while the one before it is sent.
+  localparam int unsigned WBUF_BEATS = 2 * PAGE_LINES;
   localparam int unsigned WBUF_W = $clog2(WBUF_BEATS);
   localparam int unsigned WBUF_CNT_W = WBUF_W + 1;
   localparam int unsigned DBURST_DEPTH = 16;
@@ -57,6 +59,7 @@ package abx_wdma_pkg;
     logic [RB_ROW_W-1:0]    row;
     logic [63:0]            addr;
     logic [ROW_BYTES_W-1:0] row_bytes;
+    logic                   joins_next;
     logic                   rb_last;
     logic                   job_last;
   } wr_row_t;
@@ -71,6 +74,9 @@ package abx_wdma_pkg;
     logic                   extra;
     logic [OFF_W-1:0]       off;
     logic [OFF_W:0]         end_pos;
+    logic                   merge;
+    logic                   hold;
+    logic                   release_held;
     logic                   rb_last;
     logic                   job_last;
   } wr_issue_t;
@@ -83,6 +89,9 @@ package abx_wdma_pkg;
     logic             last;
     logic [OFF_W-1:0] off;
     logic [OFF_W:0]   end_pos;
+    logic             merge;
+    logic             hold;
+    logic             release_held;
     ctx_t             ctx;
     logic             rb_end;
     logic             slot;
@@ -94,7 +103,7 @@ package abx_wdma_pkg;
     ctx_t                   ctx;
     qid_t                   qid;
     logic [ADDR_LINE_W-1:0] line_addr;
-    logic [ROW_BEATS_W-1:0] beats;
+    logic [BURST_W-1:0]     beats;
   } wr_dburst_t;
 
   // Completion burst
@@ -114,9 +123,9 @@ package abx_wdma_pkg;
   } wq_kind_e;
 
   typedef struct packed {
-    wq_kind_e               kind;
-    ctx_t                   ctx;
-    logic [ROW_BEATS_W-1:0] beats;
+    wq_kind_e           kind;
+    ctx_t               ctx;
+    logic [BURST_W-1:0] beats;
   } wr_wq_t;
 
   typedef struct packed {

@@ -74,11 +74,13 @@ module abx_wdma_read
   logic       [      OFF_W-1:0] row_off;
   logic       [  ROW_BYTES_W:0] row_end;
   logic       [ROW_BEATS_W-1:0] row_lines;
+  logic       [ROW_BEATS_W-1:0] row_span;
   logic       [ROW_BEATS_W-1:0] row_beats;
   logic       [    SPLIT_W-1:0] page_left;
   logic                         row_split;
   logic       [ROW_BEATS_W-1:0] first_beats;
   logic       [        OFF_W:0] row_end_pos;
+  logic                         row_partial;
   logic                         row_dead;
 
   // Reservation stage
@@ -87,12 +89,22 @@ module abx_wdma_read
   logic                         reserve;
   logic                         skip;
   logic                         pass;
+  logic                         dead_next;
   logic       [ WBUF_CNT_W-1:0] wbuf_free_r;
   logic                         db_push;
-  wr_dburst_t                   db_in;
   logic                         db_ready;
   logic       [ DB_COUNT_W-1:0] db_count;
   logic                         room;
+
+  // Open burst that the next row of the block may extend
+  logic                         link_r;
+  logic                         held_r;
+  logic                         open_r;
+  wr_dburst_t                   open_burst_r;
+  logic                         new_valid;
+  wr_dburst_t                   new_burst;
+  logic                         extend;
+  logic                         close;
 
   // Issue stage
   logic                         issue_valid_r;
@@ -113,44 +125,91 @@ module abx_wdma_read
   logic                         t1_poison_r;
   line_t                        residue_r;
   logic                         residue_poison_r;
+  wr_beat_t                     built;
+  wr_beat_t                     beat;
+  logic                         held_valid_r;
+  wr_beat_t                     held_beat_r;
   logic       [     WBUF_W-1:0] wr_ptr_r;
   logic       [     FILL_W-1:0] filled_r;
 
-  // Work out the beats of the row and its 4 KiB split
+  // Work out the beats of the row and its 4 KiB split. A row that continues a
+  // row ending inside a line shares that line's beat, which is already reserved.
   assign row_off = i_row.addr[OFF_W-1:0];
   assign row_end = (ROW_BYTES_W + 1)'(row_off) + (ROW_BYTES_W + 1)'(i_row.row_bytes) - 1'b1;
   assign row_lines = ROW_BEATS_W'((i_row.row_bytes - 1'b1) >> LINE_SHIFT) + 1'b1;
-  assign row_beats = ROW_BEATS_W'(row_end >> LINE_SHIFT) + 1'b1;
+  assign row_span = ROW_BEATS_W'(row_end >> LINE_SHIFT) + 1'b1;
+  assign row_beats = row_span - ROW_BEATS_W'(held_r);
   assign page_left = SPLIT_W'(PAGE_LINES) - SPLIT_W'(i_row.addr[PAGE_SHIFT-1:LINE_SHIFT]);
-  assign row_split = SPLIT_W'(row_beats) > page_left;
-  assign first_beats = row_split ? ROW_BEATS_W'(page_left) : row_beats;
+  assign row_split = SPLIT_W'(row_span) > page_left;
+  assign first_beats = row_split ? ROW_BEATS_W'(page_left) : row_span;
   assign row_end_pos = (OFF_W + 1)'(row_end[OFF_W-1:0]) + 1'b1;
+  assign row_partial = row_end_pos != (OFF_W + 1)'(LINE_BYTES);
   assign row_dead = i_ctx_abort[i_row.ctx];
 
-  // Reserve W buffer room and burst records, then hand the row on
+  // Reserve W buffer room and burst records, then hand the row on. A dead row
+  // after a held beat goes on as well, to write that beat out.
   assign room = wbuf_free_r >= WBUF_CNT_W'(row_beats) && db_count <= DB_COUNT_W'(DBURST_DEPTH - 2)
                 && db_ready;
   assign pass = !issue_valid_r || issue_done;
-  assign skip = i_row_valid && !second_r && !i_row.end_only && row_dead && !i_row.rb_last;
+  assign skip = i_row_valid && !second_r && !i_row.end_only && row_dead && !i_row.rb_last
+                && !held_r;
   assign reserve = i_row_valid && !second_r && !i_row.end_only && !row_dead && room && pass;
-  assign o_row_ready = skip
-                       || (i_row_valid && !second_r && (i_row.end_only || row_dead) && pass)
-                       || reserve;
+  assign dead_next = i_row_valid && !second_r && (i_row.end_only || row_dead);
+  assign o_row_ready = skip || (dead_next && pass) || reserve;
+
+  // Extend the open burst with the row that continues it, unless the row starts
+  // a new page, or open a burst for the row or for its part past the page end
+  assign new_valid = reserve || second_r;
+  assign extend = reserve && link_r && (held_r || i_row.addr[PAGE_SHIFT-1:LINE_SHIFT] != '0);
 
   always_comb begin
-    db_in.ctx = i_row.ctx;
-    db_in.qid = i_row.qid;
-    db_in.line_addr = i_row.addr[AXI_ADDR_W-1:LINE_SHIFT];
-    db_in.beats = first_beats;
+    new_burst.ctx = i_row.ctx;
+    new_burst.qid = i_row.qid;
+    new_burst.line_addr = i_row.addr[AXI_ADDR_W-1:LINE_SHIFT];
+    new_burst.beats = BURST_W'(first_beats);
     if (second_r) begin
-      db_in = second_burst_r;
+      new_burst = second_burst_r;
     end
   end
 
-  assign db_push = reserve || second_r;
-  assign o_created_valid = db_push;
-  assign o_created_ctx = db_in.ctx;
-  assign o_created_qid = db_in.qid;
+  // Send the open burst when a new one opens, when no row of the block can
+  // extend it, or when the row after it is dead
+  assign close   = open_r && db_ready && (!link_r || (dead_next && pass));
+  assign db_push = new_valid ? open_r && !extend : close;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+      link_r <= 1'b0;
+      held_r <= 1'b0;
+    end else begin
+      if (new_valid) begin
+        open_r <= 1'b1;
+      end else if (db_push) begin
+        open_r <= 1'b0;
+      end
+      if (reserve) begin
+        link_r <= i_row.joins_next;
+        held_r <= i_row.joins_next && row_partial;
+      end else if (dead_next && o_row_ready) begin
+        link_r <= 1'b0;
+        held_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (extend) begin
+      open_burst_r.beats <= open_burst_r.beats + BURST_W'(first_beats) - BURST_W'(held_r);
+    end else if (new_valid) begin
+      open_burst_r <= new_burst;
+    end
+  end
+
+  // Count a burst when it opens, ahead of its beats and block end
+  assign o_created_valid = new_valid && !extend;
+  assign o_created_ctx   = new_burst.ctx;
+  assign o_created_qid   = new_burst.qid;
 
   abx_fifo_ram #(
       .WIDTH($bits(wr_dburst_t)),
@@ -160,7 +219,7 @@ module abx_wdma_read
       .i_rst_n(i_rst_n),
       .i_valid(db_push),
       .o_ready(db_ready),
-      .i_data (db_in),
+      .i_data (open_burst_r),
       .o_valid(o_dburst_valid),
       .i_ready(i_dburst_pop),
       .o_data (o_dburst),
@@ -182,7 +241,7 @@ module abx_wdma_read
       second_burst_r.ctx <= i_row.ctx;
       second_burst_r.qid <= i_row.qid;
       second_burst_r.line_addr <= i_row.addr[AXI_ADDR_W-1:LINE_SHIFT] + ADDR_LINE_W'(first_beats);
-      second_burst_r.beats <= row_beats - first_beats;
+      second_burst_r.beats <= BURST_W'(row_span - first_beats);
     end
   end
 
@@ -215,9 +274,12 @@ module abx_wdma_read
       issue_r.slot <= i_row.slot;
       issue_r.row <= i_row.row;
       issue_r.lines <= row_lines;
-      issue_r.extra <= row_beats != row_lines;
+      issue_r.extra <= row_span != row_lines;
       issue_r.off <= row_off;
       issue_r.end_pos <= row_end_pos;
+      issue_r.merge <= reserve && held_r;
+      issue_r.hold <= reserve && i_row.joins_next && row_partial;
+      issue_r.release_held <= !reserve && held_r;
       issue_r.rb_last <= i_row.rb_last;
       issue_r.job_last <= i_row.job_last && !(i_row.end_only || row_dead);
       line_r <= '0;
@@ -243,11 +305,14 @@ module abx_wdma_read
     logic last_line;
     last_line = line_r == issue_r.lines - 1'b1;
     token.read = sp_accept;
-    token.beat = !issue_r.end_only;
+    token.beat = !issue_r.end_only || issue_r.release_held;
     token.first = sp_accept && line_r == '0;
     token.last = flush_r || (sp_accept && last_line && !issue_r.extra);
     token.off = issue_r.off;
     token.end_pos = issue_r.end_pos;
+    token.merge = issue_r.merge && token.first;
+    token.hold = issue_r.hold && token.last;
+    token.release_held = issue_r.release_held;
     token.ctx = issue_r.ctx;
     token.rb_end = issue_r.rb_last && (issue_r.end_only || token.last);
     token.slot = issue_r.slot;
@@ -298,11 +363,43 @@ module abx_wdma_read
     if (t1_token_r.last) begin
       strb = strb & bytes_below(t1_token_r.end_pos);
     end
-    o_wbuf_beat.strb = strb;
-    o_wbuf_beat.data = (residue_r & bit_mask(low)) | (t1_rot_r & ~bit_mask(low));
+    built.strb = strb;
+    built.data = (residue_r & bit_mask(low)) | (t1_rot_r & ~bit_mask(low));
   end
 
-  assign o_wbuf_we   = t1_valid_r && t1_token_r.beat;
+  // Fill the held tail of the previous row with this row's head, or write the
+  // held beat alone after the row that would have continued it died
+  always_comb begin
+    beat = built;
+    if (t1_token_r.merge) begin
+      beat.strb = built.strb | held_beat_r.strb;
+      beat.data = (held_beat_r.data & bit_mask(held_beat_r.strb)) |
+          (built.data & ~bit_mask(held_beat_r.strb));
+    end
+    if (t1_token_r.release_held) begin
+      beat = held_beat_r;
+    end
+  end
+
+  // Hold a row's last beat when it ends inside a line and the next row goes on there
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+    end else if (t1_valid_r && t1_token_r.hold) begin
+      held_valid_r <= 1'b1;
+    end else if (t1_valid_r && (t1_token_r.merge || t1_token_r.release_held)) begin
+      held_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t1_valid_r && t1_token_r.hold) begin
+      held_beat_r <= beat;
+    end
+  end
+
+  assign o_wbuf_beat = beat;
+  assign o_wbuf_we   = t1_valid_r && t1_token_r.beat && !t1_token_r.hold;
   assign o_wbuf_addr = wr_ptr_r;
 
   always_ff @(posedge i_clk) begin
@@ -342,10 +439,33 @@ module abx_wdma_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sp_rsp_valid == (pipe_valid && pipe_token.read));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> db_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> open_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_r |-> open_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> link_r);
+
+  // A joined burst stays inside its page and grows only at its end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_r |-> 32'(open_burst_r.line_addr[PAGE_LINE_W-1:0]) + 32'(open_burst_r.beats)
+               <= 32'(PAGE_LINES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    extend |-> i_row.addr[AXI_ADDR_W-1:LINE_SHIFT] + ADDR_LINE_W'(held_r)
+               == open_burst_r.line_addr + ADDR_LINE_W'(open_burst_r.beats));
+
+  // A held beat is filled or written out exactly once, and the two rows'
+  // strobes never overlap
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    t1_valid_r && (t1_token_r.merge || t1_token_r.release_held) |-> held_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    t1_valid_r && t1_token_r.hold && !t1_token_r.merge |-> !held_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    t1_valid_r && t1_token_r.merge |-> (built.strb & held_beat_r.strb) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    t1_valid_r && t1_token_r.hold |-> t1_token_r.last && t1_token_r.beat);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wbuf_free_r <= WBUF_CNT_W'(WBUF_BEATS));
 
-  // With no burst queued, every beat written has been sent or discarded
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) db_count == '0 |-> filled_r == '0);
+  // With no burst open or queued, every beat written has been sent or discarded
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    db_count == '0 && !open_r |-> filled_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dburst_pop |-> o_dburst_valid && o_dburst_complete);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

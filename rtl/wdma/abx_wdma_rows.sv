@@ -72,6 +72,8 @@ module abx_wdma_rows
   logic                             next_exists_r;
   logic     [           15:0]       next_first_r;
   logic     [           63:0]       next_addr_r;
+  logic                             packed_r;
+  logic                             next_jumps;
   logic                             walk_aborted;
   logic                             emit;
   logic                             emit_end;
@@ -191,6 +193,7 @@ module abx_wdma_rows
   assign last_row = row_r == RB_ROW_W'(walk_rb_r.rows - 1'b1);
   assign emit = walk_r && !refresh_r && (!row_valid_r || i_row_ready);
   assign emit_end = emit && (walk_drop_r || walk_aborted);
+  assign next_jumps = next_exists_r && m_r + 16'd1 == next_first_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,7 +208,7 @@ module abx_wdma_rows
         walk_r <= 1'b0;
       end else if (refresh_r) begin
         refresh_r <= 1'b0;
-      end else if (emit && next_exists_r && m_r + 16'd1 == next_first_r) begin
+      end else if (emit && next_jumps) begin
         // Look up the descriptor after the one just entered
         refresh_r <= 1'b1;
       end
@@ -231,6 +234,8 @@ module abx_wdma_rows
       cur_desc_r <= desc_r;
       walk_count_r <= count_r;
       row_addr_r <= base_r;
+      // Rows follow each other in memory when the pitch equals the row length
+      packed_r <= ldd_r == 32'(rb_r.cols);
     end else if (refresh_r) begin
       next_exists_r <= (DESC_W + 1)'(cur_desc_r) + 1'b1 < walk_count_r;
       next_first_r  <= i_job[walk_rb_r.ctx].dbuf[cur_desc_r+1'b1].first_row;
@@ -239,7 +244,7 @@ module abx_wdma_rows
       row_r <= row_r + 1'b1;
       m_r   <= m_r + 16'd1;
       // Rows of one descriptor follow each other, a new one starts at its base
-      if (next_exists_r && m_r + 16'd1 == next_first_r) begin
+      if (next_jumps) begin
         row_addr_r <= next_addr_r;
         cur_desc_r <= cur_desc_r + 1'b1;
       end else begin
@@ -255,6 +260,7 @@ module abx_wdma_rows
       row_out_r.row <= row_r;
       row_out_r.addr <= row_addr_r + col_off_r;
       row_out_r.row_bytes <= row_bytes_r;
+      row_out_r.joins_next <= packed_r && !emit_end && !last_row && !next_jumps;
       row_out_r.rb_last <= emit_end || last_row;
       row_out_r.job_last <= walk_rb_r.job_last && !emit_end;
     end
@@ -264,7 +270,7 @@ module abx_wdma_rows
   assign o_row = row_out_r;
 
   logic unused;
-  assign unused = ^{fifo_count, rb_r.n0, rb_r.cols, rb_r.rows, rb_r.slot, rb_r.job_last,
+  assign unused = ^{fifo_count, rb_r.n0, rb_r.rows, rb_r.slot, rb_r.job_last,
                     walk_rb_r.m0, walk_rb_r.n0, walk_rb_r.cols, walk_rb_r.out_fmt};
 
 `ifndef SYNTHESIS

@@ -158,7 +158,7 @@ module abx_wdma_track
       o_aw_user  = i_cburst.qid;
       o_wq.kind  = WQ_CW;
       o_wq.ctx   = '0;
-      o_wq.beats = ROW_BEATS_W'(i_cburst.beats);
+      o_wq.beats = BURST_W'(i_cburst.beats);
     end else begin
       alloc_id   = ID_SEL_W'(OPERAND_ID_BASE) + ID_SEL_W'(i_dburst.qid);
       alloc_line = i_dburst.line_addr;

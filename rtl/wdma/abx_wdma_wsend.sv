@@ -37,7 +37,7 @@ module abx_wdma_wsend
   wr_wq_t                            wq_head;
   logic     [$clog2(WQ_DEPTH+1)-1:0] wq_count;
   logic     [            WBUF_W-1:0] rd_ptr_r;
-  logic     [       ROW_BEATS_W-1:0] beat_r;
+  logic     [           BURST_W-1:0] beat_r;
   logic                              room;
   logic                              head_last;
   logic                              send_d;

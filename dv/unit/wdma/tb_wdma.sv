@@ -108,6 +108,7 @@ module tb_wdma;
   logic            [             7:0] expect_mem           [longint unsigned];
   int                                 expect_ctx           [longint unsigned];
   bit                                 allowed              [longint unsigned];
+  int                                 owner                [longint unsigned];
   cw_out_t                            cw_out               [NUM_CW_TAGS];
   cw_req_t                            cw_queue             [          $];
   int                                 cw_done = 0;
@@ -290,6 +291,7 @@ module tb_wdma;
         a = d_addr(ctx, m, 0) + longint'(b);
         if (allowed.exists(a)) fail($sformatf("job %0d overlaps another region at %h", ctx, a));
         allowed[a] = 1'b1;
+        owner[a]   = ctx;
       end
     end
   endtask
@@ -561,8 +563,50 @@ module tb_wdma;
       end
 
       if (stray) stray_count++;
+      check_strobes();
     end
   end
+
+  // Check every strobed byte when it is written: it must lie in a D row or a
+  // completion, on its queue's ID, and carry the value staged for it. Bytes of
+  // an aborted job may carry any value.
+  function automatic void check_strobes();
+    while (u_mem.strobe_log.size() != 0) begin
+      wbyte_t w;
+      int c;
+      w = u_mem.strobe_log.pop_front();
+      if (!allowed.exists(w.addr)) begin
+        fail($sformatf("strobe on byte %h outside every D row and completion (ID %0d)", w.addr, w.id
+             ));
+        continue;
+      end
+      c = owner.exists(w.addr) ? owner[w.addr] : -1;
+      if (c < 0) begin
+        if (expect_mem.exists(w.addr) && w.data !== expect_mem[w.addr]) begin
+          fail($sformatf(
+               "completion byte %h written as %h, expected %h", w.addr, w.data, expect_mem[w.addr]
+               ));
+        end
+        continue;
+      end
+      if (w.id != NQ + jobs[c].qid) begin
+        fail($sformatf("D byte %h of context %0d written on ID %0d", w.addr, c, w.id));
+      end
+      if (jobs[c].aborted) continue;
+      if (!expect_ctx.exists(w.addr) || expect_ctx[w.addr] != c) begin
+        fail($sformatf(
+             "strobe on D byte %h of context %0d before its row block was staged", w.addr, c));
+      end else if (w.data !== expect_mem[w.addr]) begin
+        fail($sformatf(
+             "D byte %h written as %h, expected %h (context %0d)",
+             w.addr,
+             w.data,
+             expect_mem[w.addr],
+             c
+             ));
+      end
+    end
+  endfunction
 
   task automatic begin_test(input string name);
     $display("TEST %s at cycle %0d", name, cycle);
@@ -570,10 +614,10 @@ module tb_wdma;
     test_first_error = errors;
   endtask
 
-  task automatic end_test(input string name, input int start_errors);
+  task automatic end_test(input string name, input int start_errors, input string note = "");
     if (errors + u_mem.errors == start_errors) begin
       passed++;
-      $display("PASS %s", name);
+      $display("PASS %s%s", name, note);
     end else begin
       failed++;
       $display("FAIL %s (%0d errors)", name, errors + u_mem.errors - start_errors);
@@ -660,6 +704,7 @@ module tb_wdma;
     expect_mem.delete();
     expect_ctx.delete();
     allowed.delete();
+    owner.delete();
     u_mem.mem.delete();
     u_mem.write_cycle.delete();
     err_addr_seen.delete();

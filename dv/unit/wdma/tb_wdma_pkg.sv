@@ -2,6 +2,13 @@
 
 package tb_wdma_pkg;
 
+  // One strobed byte as the subordinate writes it
+  typedef struct {
+    longint unsigned addr;
+    logic [7:0]      data;
+    int              id;
+  } wbyte_t;
+
   // Bytes of host memory nobody has written, a fixed function of the address
   function automatic logic [7:0] background(longint unsigned addr);
     longint unsigned mixed;

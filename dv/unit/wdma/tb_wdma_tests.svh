@@ -120,6 +120,67 @@ task automatic test_descriptors();
   end_test("d_over_descriptors", start_errors);
 endtask
 
+// Rows that follow each other in memory (pitch equal to the row length), which
+// share bursts up to the page end: every width from one byte to a full row
+// block, row starts anywhere in a line, D over one to eight descriptors and
+// regions that cross 4 KiB boundaries
+task automatic test_contiguous_rows();
+  int start_errors;
+  int ctxs[$];
+  int total_rows;
+  int d_bursts;
+  start_errors = errors + u_mem.errors;
+  begin_test("contiguous_rows");
+  total_rows = 0;
+  d_bursts   = 0;
+  for (int round = 0; round < 6; round++) begin
+    int aw_before;
+    aw_before = u_mem.aw_log_id.size();
+    set_mem(85, 85, 85, 1, 150);
+    sp_ready_pct = 85;
+    ctxs.delete();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      fmt_out_e fmt;
+      int elem;
+      int cols;
+      int rows;
+      longint unsigned base;
+      fmt  = fmt_out_e'($urandom_range(3));
+      elem = int'(out_bytes(fmt));
+      case ($urandom_range(
+          3
+      ))
+        0: cols = $urandom_range(1, 4);
+        1: cols = (LB / elem) * $urandom_range(1, SUPER_N * elem / LB);
+        2: cols = SUPER_N;
+        default: cols = $urandom_range(1, SUPER_N);
+      endcase
+      rows = $urandom_range(1, 3 * ARRAY_ROWS + 3);
+      // Start some regions just below a page end
+      base = rand_base();
+      if ($urandom_range(1) == 0) base = (base | 64'hFFF) - longint'($urandom_range(4 * LB));
+      make_job(c, $urandom_range(NQ - 1), rows, cols, fmt, longint'(cols), $urandom_range(
+               1, rows < MAX_DBUFS ? rows : MAX_DBUFS), base);
+      ctxs.push_back(c);
+      total_rows += rows;
+    end
+    queue_jobs(ctxs);
+    drain(400000);
+    for (int i = aw_before; i < u_mem.aw_log_id.size(); i++) begin
+      if (u_mem.aw_log_id[i] >= NQ) d_bursts++;
+    end
+    check_memory();
+    check_quiet();
+    clear_state();
+  end
+  // Rows that follow each other must share bursts
+  $display("  %0d contiguous rows stored in %0d D bursts", total_rows, d_bursts);
+  if (d_bursts * 2 > total_rows) begin
+    fail($sformatf("%0d D bursts for %0d contiguous rows", d_bursts, total_rows));
+  end
+  end_test("contiguous_rows", start_errors);
+endtask
+
 // Completions keep flowing while a store waits for the scratchpad and its
 // bursts wait for B responses
 task automatic test_cw_not_blocked();
@@ -249,12 +310,14 @@ task automatic test_job_tracking();
   end_test("per_job_b_tracking", start_errors);
 endtask
 
-// Abort a job in the middle of its store
-task automatic test_abort();
+// Abort a job in the middle of its store, also while its rows share bursts
+task automatic test_abort(input bit contiguous = 1'b0);
   int start_errors;
   int ctxs[$];
+  string name;
+  name = contiguous ? "abort_mid_joined_store" : "abort_mid_store";
   start_errors = errors + u_mem.errors;
-  begin_test("abort_mid_store");
+  begin_test(name);
   for (int round = 0; round < 5; round++) begin
     int victim;
     int late;
@@ -262,8 +325,15 @@ task automatic test_abort();
     sp_ready_pct = 85;
     ctxs.delete();
     for (int c = 0; c < 3; c++) begin
-      make_job(c, c, 3 * ARRAY_ROWS, SUPER_N + 9, c == 1 ? OUT_INT8 : OUT_INT32, 64'(SUPER_N + 40),
-               2, rand_base());
+      if (contiguous) begin
+        int cols;
+        cols = c == 2 ? SUPER_N - 3 : SUPER_N;
+        make_job(c, c, 3 * ARRAY_ROWS, cols, c == 1 ? OUT_INT8 : OUT_INT32, 64'(cols), 2,
+                 rand_base());
+      end else begin
+        make_job(c, c, 3 * ARRAY_ROWS, SUPER_N + 9, c == 1 ? OUT_INT8 : OUT_INT32,
+                 64'(SUPER_N + 40), 2, rand_base());
+      end
       ctxs.push_back(c);
     end
     queue_jobs(ctxs);
@@ -311,7 +381,7 @@ task automatic test_abort();
     u_mem.beat_log_addr.delete();
     u_mem.beat_log_cycle.delete();
   end
-  end_test("abort_mid_store", start_errors);
+  end_test(name, start_errors);
 endtask
 
 // Abort a job in the cycle in which its row's last line is read and the row
@@ -356,14 +426,16 @@ task automatic test_abort_beside_flush();
   end_test("abort_beside_flush_beat", start_errors);
 endtask
 
-// SLVERR and DECERR on D and completion writes
-task automatic test_write_errors();
+// SLVERR and DECERR on D and completion writes, also on bursts of joined rows
+task automatic test_write_errors(input bit contiguous = 1'b0);
   int start_errors;
   int ctxs[$];
   longint unsigned want_addr[$];
   int want_ctx[$];
+  string name;
+  name = contiguous ? "write_errors_joined_rows" : "write_errors";
   start_errors = errors + u_mem.errors;
-  begin_test("write_errors");
+  begin_test(name);
   set_mem(90, 90, 90, 1, 100);
   sp_ready_pct = 90;
   u_mem.err_enable = 1'b1;
@@ -371,8 +443,15 @@ task automatic test_write_errors();
   u_mem.aw_log_id.delete();
   ctxs.delete();
   for (int c = 0; c < NUM_CTX; c++) begin
-    make_job(c, c % NQ, 2 * ARRAY_ROWS, SUPER_N, OUT_FP32, 64'($urandom_range(1000, 1100)),
-             $urandom_range(1, 3), rand_base());
+    if (contiguous) begin
+      int cols;
+      cols = $urandom_range(SUPER_N / 2, SUPER_N);
+      make_job(c, c % NQ, 2 * ARRAY_ROWS, cols, c % 2 == 0 ? OUT_FP32 : OUT_INT8, 64'(cols),
+               $urandom_range(1, 3), rand_base());
+    end else begin
+      make_job(c, c % NQ, 2 * ARRAY_ROWS, SUPER_N, OUT_FP32, 64'($urandom_range(1000, 1100)),
+               $urandom_range(1, 3), rand_base());
+    end
     ctxs.push_back(c);
   end
   queue_jobs(ctxs);
@@ -420,7 +499,7 @@ task automatic test_write_errors();
   check_quiet();
   u_mem.err_enable = 1'b0;
   clear_state();
-  end_test("write_errors", start_errors);
+  end_test(name, start_errors);
 endtask
 
 // A poisoned staging line is reported and its bytes are not written
@@ -570,24 +649,29 @@ endtask
 
 task automatic test_throughput();
   int  start_errors;
-  real rate;
+  real fp32_rate;
+  real int8_rate;
   start_errors = errors + u_mem.errors;
   begin_test("store_throughput");
-  measure_store("FP32 rows", OUT_FP32, rate);
-  measure_store("INT8 rows", OUT_INT8, rate);
-  end_test("store_throughput", start_errors);
+  measure_store("FP32 rows", OUT_FP32, fp32_rate);
+  measure_store("INT8 rows", OUT_INT8, int8_rate);
+  end_test("store_throughput", start_errors, $sformatf(
+           " (FP32 rows %0.3f, INT8 rows %0.3f beats/cycle)", fp32_rate, int8_rate));
 endtask
 
 task automatic run_tests();
   test_strobes();
   test_page_split();
   test_descriptors();
+  test_contiguous_rows();
   test_job_tracking();
   test_cw_not_blocked();
   test_dead_writes();
   test_abort();
+  test_abort(1'b1);
   test_abort_beside_flush();
   test_write_errors();
+  test_write_errors(1'b1);
   test_poison();
   test_stray();
   test_reset();

@@ -76,6 +76,7 @@ module wdma_axi_sub
   bit                    w_in_burst = 1'b0;
   longint unsigned       beat_log_addr       [     $];
   longint                beat_log_cycle      [     $];
+  wbyte_t                strobe_log          [     $];
 
   burst_t                aw_order            [     $];
   wbeat_t                w_early             [     $];
@@ -127,6 +128,9 @@ module wdma_axi_sub
           mem[base+longint'(i)] = w.data[8*i+:8];
           write_cycle[base+longint'(i)] = cycle;
         end
+        if (w.strb[i]) begin
+          strobe_log.push_back('{addr: base + longint'(i), data: w.data[8*i+:8], id: b.id});
+        end
       end
       beats_written++;
       if (w.strb != '0) begin
@@ -158,6 +162,7 @@ module wdma_axi_sub
       cur_valid = 1'b0;
       aw_order.delete();
       w_early.delete();
+      strobe_log.delete();
       for (int i = 0; i < NUM_ID; i++) begin
         b_wait[i].delete();
         id_outstanding[i] = 0;
