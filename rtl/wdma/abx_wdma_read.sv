@@ -240,7 +240,8 @@ module abx_wdma_read
     if (reserve) begin
       second_burst_r.ctx <= i_row.ctx;
       second_burst_r.qid <= i_row.qid;
-      second_burst_r.line_addr <= i_row.addr[AXI_ADDR_W-1:LINE_SHIFT] + ADDR_LINE_W'(first_beats);
+      // The part past the split starts on the next page's first line
+      second_burst_r.line_addr <= {i_row.addr[AXI_ADDR_W-1:PAGE_SHIFT] + 1'b1, PAGE_LINE_W'(0)};
       second_burst_r.beats <= BURST_W'(row_span - first_beats);
     end
   end

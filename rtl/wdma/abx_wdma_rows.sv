@@ -24,7 +24,8 @@ module abx_wdma_rows
     SETUP_OFFSET = 3'd3,
     SETUP_MUL    = 3'd4,
     SETUP_BASE   = 3'd5,
-    SETUP_DONE   = 3'd6
+    SETUP_DONE   = 3'd6,
+    SETUP_SUM    = 3'd7
   } setup_e;
 
   typedef logic [PRODUCT_W-1:0] product_t;
@@ -47,7 +48,10 @@ module abx_wdma_rows
   logic     [     DESC_W-1:0]       desc_r;
   logic     [           15:0]       rel_r;
   logic     [           63:0]       desc_addr_r;
+  product_t                         multiplicand_r;
   product_t                         product_r;
+  product_t                         carry_r;
+  product_t                         addend;
   logic     [            3:0]       bit_r;
   logic     [           63:0]       base_r;
   logic     [  MAX_DBUFS-1:0]       covers;
@@ -132,9 +136,10 @@ module abx_wdma_rows
           if (setup_aborted) begin
             setup_r <= SETUP_DONE;
           end else if (bit_r == 4'd0) begin
-            setup_r <= SETUP_BASE;
+            setup_r <= SETUP_SUM;
           end
         end
+        SETUP_SUM: setup_r <= SETUP_BASE;
         SETUP_BASE: setup_r <= SETUP_DONE;
         SETUP_DONE: begin
           if (handoff) begin
@@ -145,6 +150,10 @@ module abx_wdma_rows
       endcase
     end
   end
+
+  // Multiply in carry-save form, one bit of the row count a cycle, so that no
+  // carry runs the width of the product until the sum step
+  assign addend = rel_r[15] ? multiplicand_r : '0;
 
   always_ff @(posedge i_clk) begin
     case (setup_r)
@@ -167,13 +176,20 @@ module abx_wdma_rows
       end
       SETUP_OFFSET: begin
         desc_addr_r <= i_job[rb_r.ctx].dbuf[desc_r].addr;
+        multiplicand_r <= PRODUCT_W'({ldd_r, 2'b00} >> (2'd2 - size_shift_r));
         product_r <= '0;
+        carry_r <= '0;
         bit_r <= 4'd15;
       end
       SETUP_MUL: begin
-        product_r <= (product_r << 1)
-            + (rel_r[bit_r] ? PRODUCT_W'({ldd_r, 2'b00} >> (2'd2 - size_shift_r)) : '0);
+        product_r <= (product_r << 1) ^ (carry_r << 1) ^ addend;
+        carry_r <= (((product_r << 1) & (carry_r << 1)) | ((product_r << 1) & addend)
+                    | ((carry_r << 1) & addend)) << 1;
+        rel_r <= rel_r << 1;
         bit_r <= bit_r - 1'b1;
+      end
+      SETUP_SUM: begin
+        product_r <= product_r + carry_r;
       end
       SETUP_BASE: begin
         base_r <= desc_addr_r + 64'(product_r);
