@@ -103,7 +103,10 @@ module abx_acc_lane
   // Find the slot that owns a block at its first column
   logic                  block_start;
   logic                  block_end;
-  logic                  broken;
+  logic                  gap;
+  logic                  fill;
+  logic                  abandon;
+  logic                  filled_r;
   logic                  owner;
   logic                  owned;
   logic                  switch_pass;
@@ -114,9 +117,14 @@ module abx_acc_lane
   logic                  skip_pass;
   logic [     CHK_W-1:0] row_sum_next;
 
+  // The first drain missing inside a block, which a cell with broken tags leaves out,
+  // stands in for its column, so the block still ends one column a cycle after it began.
+  // A second gap abandons the block, because a lone stray drain is no block at all.
   assign block_start = drain_r.valid && col_r == '0;
-  assign block_end = drain_r.valid && col_r == LAST_COL;
-  assign broken = !drain_r.valid && col_r != '0;
+  assign gap = !drain_r.valid && col_r != '0;
+  assign fill = gap && !filled_r;
+  assign abandon = gap && filled_r;
+  assign block_end = (drain_r.valid || fill) && col_r == LAST_COL;
   assign value_seq = drain_r.pass_seq;
 
   always_comb begin
@@ -141,7 +149,8 @@ module abx_acc_lane
   assign blocks_next = blocks_r[owner] + 1'b1;
   assign pass_end = block_end && owned &&
       (blocks_next == i_slot[owner].blocks || (block_start ? drain_r.pass_last : block_last_r));
-  assign row_sum_next = (block_start ? '0 : row_sum_r) + CHK_W'($signed(drain_r.data));
+  assign row_sum_next = (block_start ? '0 : row_sum_r) +
+      (drain_r.valid ? CHK_W'($signed(drain_r.data)) : '0);
 
   // Step past a pass the feeder dropped, since no drain of it will come
   assign skip_pass = !block_start && i_slot[cur_r].active && i_slot[cur_r].skipped &&
@@ -158,6 +167,7 @@ module abx_acc_lane
       block_last_r <= 1'b0;
       row_sum_r <= '0;
       mx_ptr_r <= '0;
+      filled_r <= 1'b0;
     end else begin
       if (block_start) begin
         owner_r <= owner;
@@ -168,13 +178,18 @@ module abx_acc_lane
           cur_r <= owner;
         end
       end
-      if (drain_r.valid) begin
+      if (drain_r.valid || fill) begin
         row_sum_r <= row_sum_next;
         col_r <= block_end ? '0 : col_r + 1'b1;
-      end else if (broken) begin
+      end else if (abandon) begin
         col_r <= '0;
       end
-      if ((block_end || broken) && owner_fp) begin
+      if (block_end || abandon) begin
+        filled_r <= 1'b0;
+      end else if (fill) begin
+        filled_r <= 1'b1;
+      end
+      if ((block_end || abandon) && owner_fp) begin
         mx_ptr_r <= mx_ptr_r + 1'b1;
       end
       if (skip_pass) begin
@@ -563,7 +578,7 @@ module abx_acc_lane
     if (skip_pass) begin
       arrived_set[cur_r] = 1'b1;
     end
-    if ((broken || tag_mismatch) && i_slot[owner].active) begin
+    if ((gap || tag_mismatch) && i_slot[owner].active) begin
       bad_set[owner] = 1'b1;
     end
     if (pass_end) begin

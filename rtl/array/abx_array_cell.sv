@@ -27,6 +27,9 @@ module abx_array_cell
   logic                         last_r;
   logic                         pass_last_r;
   logic        [PASS_SEQ_W-1:0] seq_r;
+  logic                         tag_parity_nxt;
+  logic                         tag_parity_r;
+  logic                         tag_bad;
 
   // Accumulate stage
   logic        [     ACC_W-1:0] addend;
@@ -127,24 +130,33 @@ module abx_array_cell
     end
   end
 
+  // Protect the tags that leave the checked operand register
+  assign tag_parity_nxt = ^{a_r.ctrl.valid, a_r.ctrl.valid && a_r.ctrl.last, a_r.ctrl.pass_last,
+                            a_r.ctrl.pass_seq};
+
   // Register the product
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      term_r      <= '0;
-      negate_r    <= 1'b0;
-      valid_r     <= 1'b0;
-      last_r      <= 1'b0;
-      pass_last_r <= 1'b0;
-      seq_r       <= '0;
+      term_r       <= '0;
+      negate_r     <= 1'b0;
+      valid_r      <= 1'b0;
+      last_r       <= 1'b0;
+      pass_last_r  <= 1'b0;
+      seq_r        <= '0;
+      tag_parity_r <= 1'b0;
     end else begin
-      term_r      <= term_nxt;
-      negate_r    <= negate_nxt;
-      valid_r     <= a_r.ctrl.valid;
-      last_r      <= a_r.ctrl.valid && a_r.ctrl.last;
-      pass_last_r <= a_r.ctrl.pass_last;
-      seq_r       <= a_r.ctrl.pass_seq;
+      term_r       <= term_nxt;
+      negate_r     <= negate_nxt;
+      valid_r      <= a_r.ctrl.valid;
+      last_r       <= a_r.ctrl.valid && a_r.ctrl.last;
+      pass_last_r  <= a_r.ctrl.pass_last;
+      seq_r        <= a_r.ctrl.pass_seq;
+      tag_parity_r <= tag_parity_nxt;
     end
   end
+
+  // Check the registered tags
+  assign tag_bad = ^{valid_r, last_r, pass_last_r, seq_r, tag_parity_r};
 
   // Accumulate, negating through the carry in
   always_comb begin
@@ -155,16 +167,21 @@ module abx_array_cell
     sum = acc_r + addend + ACC_W'(negate_r);
   end
 
-  // Hand the sum to the drain register at the end of a pass or block
+  // Hand the sum to the drain register at the end of a pass or block. With broken tags
+  // the cell cannot tell a pass end, so it neither drains nor keeps its sum: the row then
+  // misses this drain or sums short of the check value, and the pass goes bad in the
+  // accumulator without a drain outside the row's schedule.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_r   <= '0;
       drain_r <= '0;
     end else begin
-      if (valid_r) begin
+      if (tag_bad) begin
+        acc_r <= '0;
+      end else if (valid_r) begin
         acc_r <= last_r ? '0 : sum;
       end
-      drain_r <= last_r ? {1'b1, pass_last_r, seq_r, sum} : '0;
+      drain_r <= (last_r && !tag_bad) ? {1'b1, pass_last_r, seq_r, sum} : '0;
     end
   end
 
@@ -175,10 +192,10 @@ module abx_array_cell
   endclocking
   default disable iff (!i_rst_n);
 
-  // Bubbles carry no product
-  assert property (!valid_r |-> term_r == '0 && !negate_r);
+  // Bubbles carry no product, unless an upset of the tags is flagged
+  assert property (!valid_r && !tag_bad |-> term_r == '0 && !negate_r);
   // Only E4M3 uses the negated form
-  assert property (negate_r |-> valid_r);
+  assert property (negate_r && !tag_bad |-> valid_r);
 `endif
 
 endmodule

@@ -44,7 +44,10 @@ module abx_array_chk
   logic        [           1:0] valid_r;
   logic        [           1:0] last_r;
   logic        [           1:0] pass_last_r;
-  logic        [PASS_SEQ_W-1:0] seq_r        [2];
+  logic        [PASS_SEQ_W-1:0] seq_r          [2];
+  logic                         tag_parity_nxt;
+  logic        [           1:0] tag_parity_r;
+  logic                         tag_bad;
 
   // Shift the chains
   always_ff @(posedge i_clk) begin
@@ -121,7 +124,8 @@ module abx_array_chk
     end
   end
 
-  // Accumulate and drain at the end of a pass or block
+  // Accumulate and drain at the end of a pass or block. Broken tags drop the sum and the
+  // check value, so the row sum of that pass finds no match.
   assign sum = acc_r + term_r;
 
   always_ff @(posedge i_clk) begin
@@ -129,11 +133,13 @@ module abx_array_chk
       acc_r <= '0;
       chk_r <= '0;
     end else begin
-      if (valid_r[1]) begin
+      if (tag_bad) begin
+        acc_r <= '0;
+      end else if (valid_r[1]) begin
         acc_r <= last_r[1] ? '0 : sum;
       end
       chk_r <= '0;
-      if (last_r[1]) begin
+      if (last_r[1] && !tag_bad) begin
         chk_r.valid     <= 1'b1;
         chk_r.pass_last <= pass_last_r[1];
         chk_r.pass_seq  <= seq_r[1];
@@ -144,29 +150,37 @@ module abx_array_chk
 
   assign o_chk = chk_r;
 
-  // Carry the control tag beside the datapath
+  // Carry the control tag beside the datapath, with a parity bit that moves along with it
+  assign tag_parity_nxt = ^{a_r.ctrl.valid, a_r.ctrl.valid && a_r.ctrl.last, a_r.ctrl.pass_last,
+                            a_r.ctrl.pass_seq};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r     <= '0;
-      last_r      <= '0;
-      pass_last_r <= '0;
-      seq_r       <= '{default: '0};
+      valid_r      <= '0;
+      last_r       <= '0;
+      pass_last_r  <= '0;
+      seq_r        <= '{default: '0};
+      tag_parity_r <= '0;
     end else begin
-      valid_r     <= {valid_r[0], a_r.ctrl.valid};
-      last_r      <= {last_r[0], a_r.ctrl.valid && a_r.ctrl.last};
-      pass_last_r <= {pass_last_r[0], a_r.ctrl.pass_last};
-      seq_r[0]    <= a_r.ctrl.pass_seq;
-      seq_r[1]    <= seq_r[0];
+      valid_r      <= {valid_r[0], a_r.ctrl.valid};
+      last_r       <= {last_r[0], a_r.ctrl.valid && a_r.ctrl.last};
+      pass_last_r  <= {pass_last_r[0], a_r.ctrl.pass_last};
+      seq_r[0]     <= a_r.ctrl.pass_seq;
+      seq_r[1]     <= seq_r[0];
+      tag_parity_r <= {tag_parity_r[0], tag_parity_nxt};
     end
   end
+
+  // Check both stages at the second, where an upset of the first arrives unrepaired
+  assign tag_bad = ^{valid_r[1], last_r[1], pass_last_r[1], seq_r[1], tag_parity_r[1]};
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
 
-  // A drain is always a valid slot
-  assert property (last_r[1] |-> valid_r[1]);
+  // A drain is always a valid slot, unless an upset of the tags is flagged
+  assert property (last_r[1] && !tag_bad |-> valid_r[1]);
 `endif
 
 endmodule

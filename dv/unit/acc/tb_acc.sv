@@ -176,7 +176,9 @@ module tb_acc;
     FAULT_TILE_PARITY,
     FAULT_FOLD,
     FAULT_POISON,
-    FAULT_WRITEBACK
+    FAULT_WRITEBACK,
+    FAULT_GAP,
+    FAULT_NO_CHECK
   } fault_e;
 
   // One pass as the testbench's sequencer and array see it
@@ -357,7 +359,10 @@ module tb_acc;
           d.pass_last = b == p.blocks - 1;
           d.pass_seq = PASS_SEQ_W'(seq);
           d.data = CELL_ACC_W'(v);
-          drain_at[block_end+DRAIN_DELAY+r+c][r] = d;
+          // A cell with broken tags leaves its drain out
+          if (!(p.fault == FAULT_GAP && r == p.fault_row && c == p.fault_col && b == p.blocks - 1)) begin
+            drain_at[block_end+DRAIN_DELAY+r+c][r] = d;
+          end
         end
         chk.valid = 1'b1;
         chk.pass_last = b == p.blocks - 1;
@@ -366,7 +371,9 @@ module tb_acc;
         if (p.fault == FAULT_CHECK && r == p.fault_row && b == 0) begin
           chk.data = chk.data ^ CHK_W'(1 << p.fault_col);
         end
-        chk_at[block_end+DRAIN_DELAY+r+ARRAY_COLS-1+chk_delay][r] = chk;
+        if (!(p.fault == FAULT_NO_CHECK && r == p.fault_row && b == p.blocks - 1)) begin
+          chk_at[block_end+DRAIN_DELAY+r+ARRAY_COLS-1+chk_delay][r] = chk;
+        end
       end
       if (p.fault == FAULT_ARRAY && b == p.blocks - 1) begin
         arr_err_t e;
@@ -561,7 +568,7 @@ module tb_acc;
     tile_busy[int'(p.pass.tile)] = 1'b1;
     expect_after(p);
     p.expect_bad = p.fault inside {FAULT_DRAIN, FAULT_CHECK, FAULT_ARRAY, FAULT_TILE_PARITY,
-                                   FAULT_FOLD};
+                                   FAULT_FOLD, FAULT_GAP, FAULT_NO_CHECK};
     inflight[int'(p.pass.id)] = p;
     issue_q.push_back(p);
     if (p.fault inside {FAULT_TILE_PARITY, FAULT_FOLD, FAULT_WRITEBACK}) begin

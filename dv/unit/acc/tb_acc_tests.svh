@@ -204,7 +204,12 @@ task automatic run_tests();
   run_fault("array parity report, integer", FMT_INT4, FAULT_ARRAY);
   run_fault("tile-buffer parity in the fold, integer", FMT_INT8, FAULT_TILE_PARITY);
   run_fault("upset after the fold, integer", FMT_INT8, FAULT_FOLD);
+  run_fault("drain left out, integer", FMT_INT8, FAULT_GAP);
+  run_fault("drain left out, integer", FMT_INT4, FAULT_GAP);
+  run_fault("check value left out, integer", FMT_INT8, FAULT_NO_CHECK);
   if (FP_ENABLE) begin
+    run_fault("drain left out, FP", fp_fmts[$urandom_range(0, 1)], FAULT_GAP);
+    run_fault("check value left out, FP", fp_fmts[$urandom_range(0, 1)], FAULT_NO_CHECK);
     run_fault("drain value mismatch, FP", fp_fmts[$urandom_range(0, 1)], FAULT_DRAIN);
     run_fault("check value mismatch, FP", fp_fmts[$urandom_range(0, 1)], FAULT_CHECK);
     run_fault("array parity report, FP", fp_fmts[$urandom_range(0, 1)], FAULT_ARRAY);

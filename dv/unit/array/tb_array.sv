@@ -38,6 +38,23 @@ module tb_array;
     F_CHK_A
   } fault_e;
 
+  // Tag registers of a MAC or check cell
+  typedef enum {
+    T_VALID,
+    T_LAST,
+    T_PASS_LAST,
+    T_SEQ,
+    T_PARITY
+  } tag_e;
+
+  // A drain or check value as it left the row under test
+  typedef struct {
+    int                  cycle;
+    bit [PASS_SEQ_W-1:0] seq;
+    bit                  pass_last;
+    longint              value;
+  } event_t;
+
   logic clk;
   logic rst_n;
   a_op_t [R-1:0] a_in;
@@ -71,6 +88,9 @@ module tb_array;
   int cycle;
   bit check_values;
   bit fp_ok;
+  int watch_row;
+  event_t row_drains[$];
+  event_t row_checks[$];
 
   initial begin
     clk = 1'b0;
@@ -356,7 +376,14 @@ module tb_array;
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int r = 0; r < R; r++) begin
-        if (drain[r].valid && check_values) begin
+        if (r == watch_row) begin
+          if (drain[r].valid)
+            row_drains.push_back('{cycle, drain[r].pass_seq, drain[r].pass_last,
+                                   longint'($signed(drain[r].data))});
+          if (chk[r].valid)
+            row_checks.push_back('{cycle, chk[r].pass_seq, chk[r].pass_last,
+                                   longint'($signed(chk[r].data))});
+        end else if (drain[r].valid && check_values) begin
           if (exp_drain[r].size() == 0) begin
             $display("  row %0d: unexpected drain %0d", r, $signed(drain[r].data));
             mismatches++;
@@ -382,7 +409,7 @@ module tb_array;
             end
           end
         end
-        if (chk[r].valid && check_values) begin
+        if (chk[r].valid && check_values && r != watch_row) begin
           if (exp_chk[r].size() == 0) begin
             $display("  row %0d: unexpected check value", r);
             mismatches++;
@@ -428,10 +455,181 @@ module tb_array;
       exp_chk[r].delete();
     end
     last_index = -32;
+    watch_row = -1;
+    row_drains.delete();
+    row_checks.delete();
     error_time.delete();
     error_seq.delete();
     mismatches = 0;
     for (int s = 0; s < SEQS; s++) errors_seen[s] = 0;
+  endtask
+
+  // Invert one tag register bit of a MAC cell (column 0, middle or last) or of a
+  // check cell, between two clock edges
+  task automatic flip_tag(input int where, input bit check_cell, input tag_e tag, input int bit_index);
+    if (check_cell) begin
+      case (where)
+        0: begin
+          case (tag)
+            T_VALID: u_dut.g_row[0].u_chk.valid_r[bit_index%2] ^= 1'b1;
+            T_LAST: u_dut.g_row[0].u_chk.last_r[bit_index%2] ^= 1'b1;
+            T_PASS_LAST: u_dut.g_row[0].u_chk.pass_last_r[bit_index%2] ^= 1'b1;
+            T_SEQ: u_dut.g_row[0].u_chk.seq_r[bit_index%2][bit_index/2%PASS_SEQ_W] ^= 1'b1;
+            default: u_dut.g_row[0].u_chk.tag_parity_r[bit_index%2] ^= 1'b1;
+          endcase
+        end
+        default: begin
+          case (tag)
+            T_VALID: u_dut.g_row[R-1].u_chk.valid_r[bit_index%2] ^= 1'b1;
+            T_LAST: u_dut.g_row[R-1].u_chk.last_r[bit_index%2] ^= 1'b1;
+            T_PASS_LAST: u_dut.g_row[R-1].u_chk.pass_last_r[bit_index%2] ^= 1'b1;
+            T_SEQ: u_dut.g_row[R-1].u_chk.seq_r[bit_index%2][bit_index/2%PASS_SEQ_W] ^= 1'b1;
+            default: u_dut.g_row[R-1].u_chk.tag_parity_r[bit_index%2] ^= 1'b1;
+          endcase
+        end
+      endcase
+    end else begin
+      case (where)
+        0: begin
+          case (tag)
+            T_VALID: u_dut.g_row[0].g_col[0].u_cell.valid_r ^= 1'b1;
+            T_LAST: u_dut.g_row[0].g_col[0].u_cell.last_r ^= 1'b1;
+            T_PASS_LAST: u_dut.g_row[0].g_col[0].u_cell.pass_last_r ^= 1'b1;
+            T_SEQ: u_dut.g_row[0].g_col[0].u_cell.seq_r[bit_index%PASS_SEQ_W] ^= 1'b1;
+            default: u_dut.g_row[0].g_col[0].u_cell.tag_parity_r ^= 1'b1;
+          endcase
+        end
+        1: begin
+          case (tag)
+            T_VALID: u_dut.g_row[R/2].g_col[C/2].u_cell.valid_r ^= 1'b1;
+            T_LAST: u_dut.g_row[R/2].g_col[C/2].u_cell.last_r ^= 1'b1;
+            T_PASS_LAST: u_dut.g_row[R/2].g_col[C/2].u_cell.pass_last_r ^= 1'b1;
+            T_SEQ: u_dut.g_row[R/2].g_col[C/2].u_cell.seq_r[bit_index%PASS_SEQ_W] ^= 1'b1;
+            default: u_dut.g_row[R/2].g_col[C/2].u_cell.tag_parity_r ^= 1'b1;
+          endcase
+        end
+        default: begin
+          case (tag)
+            T_VALID: u_dut.g_row[R-1].g_col[C-1].u_cell.valid_r ^= 1'b1;
+            T_LAST: u_dut.g_row[R-1].g_col[C-1].u_cell.last_r ^= 1'b1;
+            T_PASS_LAST: u_dut.g_row[R-1].g_col[C-1].u_cell.pass_last_r ^= 1'b1;
+            T_SEQ: u_dut.g_row[R-1].g_col[C-1].u_cell.seq_r[bit_index%PASS_SEQ_W] ^= 1'b1;
+            default: u_dut.g_row[R-1].g_col[C-1].u_cell.tag_parity_r ^= 1'b1;
+          endcase
+        end
+      endcase
+    end
+  endtask
+
+  // Blocks the accumulator lane would take as good: C drains on consecutive cycles
+  // with one tag, and a check value of that tag equal to their sum close by. Each of
+  // them must be a block the row really computed, or the upset went unnoticed.
+  function automatic int silent_blocks(input longint expected[$], input bit [PASS_SEQ_W-1:0] seqs[$],
+                                       input bit lasts[$]);
+    int bad;
+    int i;
+    bad = 0;
+    i = 0;
+    while (i + C <= row_drains.size()) begin
+      bit run;
+      longint total;
+      bit matched;
+      run = 1;
+      total = 0;
+      for (int c = 0; c < C; c++) begin
+        event_t e;
+        e = row_drains[i+c];
+        if (e.cycle != row_drains[i].cycle + c || e.seq != row_drains[i].seq ||
+            e.pass_last != row_drains[i].pass_last)
+          run = 0;
+        total += e.value;
+      end
+      if (!run) begin
+        i++;
+        continue;
+      end
+      matched = 0;
+      foreach (row_checks[k]) begin
+        if (row_checks[k].cycle >= row_drains[i+C-1].cycle - 4 &&
+            row_checks[k].cycle <= row_drains[i+C-1].cycle + 20 &&
+            row_checks[k].seq == row_drains[i].seq &&
+            row_checks[k].pass_last == row_drains[i].pass_last &&
+            CHK_W'(row_checks[k].value) == CHK_W'(total))
+          matched = 1;
+      end
+      if (matched) begin
+        bit known;
+        known = 0;
+        for (int b = 0; b + C <= expected.size(); b += C) begin
+          bit same;
+          same = seqs[b/C] == row_drains[i].seq && lasts[b/C] == row_drains[i].pass_last;
+          for (int c = 0; c < C; c++) begin
+            if (CELL_ACC_W'(expected[b+c]) != CELL_ACC_W'(row_drains[i+c].value)) same = 0;
+          end
+          if (same) known = 1;
+        end
+        if (!known) begin
+          $display("  row %0d: block of seq %0d at cycle %0d passes its check with wrong values",
+                   watch_row, row_drains[i].seq, row_drains[i].cycle);
+          bad++;
+        end
+      end
+      i += C;
+    end
+    return bad;
+  endfunction
+
+  // One tag upset in a stream of passes. The row under test may lose at most one drain
+  // or check value, never gains one, and passes no block with wrong values.
+  task automatic run_tag_upset(input bit check_cell, input int where, input tag_e tag);
+    int row;
+    int col;
+    int upset_at;
+    int blocks;
+    longint expected[$];
+    bit [PASS_SEQ_W-1:0] seqs[$];
+    bit lasts[$];
+    int drains_expected;
+    int checks_expected;
+    row = (where == 0) ? 0 : (where == 1 && !check_cell) ? R / 2 : R - 1;
+    col = check_cell ? C : (where == 0) ? 0 : (where == 1) ? C / 2 : C - 1;
+    watch_row = row;
+    foreach (exp_drain[row][i]) expected.push_back(exp_drain[row][i].value);
+    foreach (exp_chk[row][i]) begin
+      seqs.push_back(exp_chk[row][i].seq);
+      lasts.push_back(exp_chk[row][i].pass_last);
+    end
+    drains_expected = exp_drain[row].size();
+    checks_expected = exp_chk[row].size();
+    exp_drain[row].delete();
+    exp_chk[row].delete();
+
+    // Aim at a slot end as it reaches the cell, or anywhere in the stream
+    upset_at = $urandom_range(R + C, stream.size());
+    if ($urandom_range(1)) begin
+      int ends[$];
+      foreach (stream[i]) if (stream[i].last) ends.push_back(i);
+      upset_at = ends[$urandom_range(ends.size() - 1)] + row + col + $urandom_range(0, 5);
+    end
+    fork
+      run_stream(F_A_DATA, 0);
+      begin
+        repeat (upset_at) @(negedge clk);
+        flip_tag(where, check_cell, tag, $urandom_range(2 * PASS_SEQ_W - 1));
+      end
+    join
+
+    if (row_drains.size() > drains_expected || row_drains.size() + 1 < drains_expected) begin
+      $display("  row %0d: %0d drains, expected %0d or one fewer", row, row_drains.size(),
+               drains_expected);
+      mismatches++;
+    end
+    if (row_checks.size() > checks_expected || row_checks.size() + 1 < checks_expected) begin
+      $display("  row %0d: %0d check values, expected %0d or one fewer", row, row_checks.size(),
+               checks_expected);
+      mismatches++;
+    end
+    mismatches += silent_blocks(expected, seqs, lasts);
   endtask
 
   task automatic finish_test(input string name, input bit expect_errors);
@@ -532,6 +730,28 @@ module tb_array;
       end
       run_stream(fault_e'(k), (k >= int'(F_CELL_A)) ? 1 : 4);
       finish_test($sformatf("parity_%s", fault_e'(k)), 1);
+    end
+
+    // Tag upsets in MAC and check cells, away from the parity reports
+    check_values = 1;
+    for (int k = 0; k < 2; k++) begin
+      for (int u = 0; u < 30; u++) begin
+        tag_e tag;
+        int where;
+        tag = tag_e'(u % 5);
+        where = (u / 5) % 3;
+        reset_dut();
+        seq = 0;
+        for (int p = 0; p < 8; p++) begin
+          fmt_in_e fmt;
+          fmt = (p % 2 == 0) ? FMT_INT8 : random_format();
+          add_pass(fmt, $urandom_range(1, 3) == 1 ? 32 : $urandom_range(1, 96), PASS_SEQ_W'(seq),
+                   $urandom_range(1) ? 0 : 5);
+          seq++;
+        end
+        run_tag_upset(k == 1, where, tag);
+        finish_test($sformatf("tag_upset_%s_%0d_%s", k ? "check" : "cell", where, tag.name()), 0);
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
