@@ -345,14 +345,52 @@ endtask
 
 // One upset mid-job into a TARGET register: retried once, exact, counted. Jobs are
 // repeated with fresh upsets until one upset had an effect.
+// Cycles from the first operand read to the first D write of a middle-sized job
+// without an upset. The retry test draws its upset time from this window, so that
+// the upset lands while a job computes however fast the block runs.
+task automatic upset_window(output longint unsigned window);
+  abx_job job;
+  abx_job returned[$];
+  bit seen;
+  int unsigned reads_from;
+  int unsigned writes_from;
+  longint unsigned start;
+  fresh_block();
+  job = gemm_job("window", abx_cfg_pkg::ARRAY_ROWS + abx_cfg_pkg::ARRAY_ROWS / 2,
+                 abx_cfg_pkg::ARRAY_COLS, 56);
+  place_operands(job);
+  reads_from = u_mem.log.reads.size();
+  writes_from = u_mem.log.writes.size();
+  rings[0].build(job);
+  rings[0].post(job);
+  rings[0].notify();
+  wait_operand_read(0, reads_from, 200_000, seen);
+  start = cycle;
+  drain_returns(rings[0], 0, returned, 400_000);
+
+  // Take the earliest D write of the job
+  window = 0;
+  for (int unsigned i = writes_from; i < u_mem.log.writes.size(); i++) begin
+    abx_axi_wlog write = u_mem.log.writes[i];
+    if (write.id != NUM_QUEUES || write.aw_cycle < start) continue;
+    if (window == 0 || write.aw_cycle - start < window) window = write.aw_cycle - start;
+  end
+  abx_tb_report::check(seen && window != 0, "the window job read no operand or wrote no D");
+  if (window < 64) window = 64;
+  $display("[%0t] upset window: %0d cycles from the first operand read to the first D write",
+           $time, window);
+endtask
+
 task automatic test_top_upset_retry();
   int unsigned attempts = 16;
   int unsigned effective = 0;
+  longint unsigned window;
   string fragment;
   void'($value$plusargs("ATTEMPTS=%d", attempts));
   build_env();
   dut_memory();
   if (!fault_setup()) return;
+  upset_window(window);
   for (int unsigned a = 0; a < attempts && effective == 0; a++) begin
     int flop = pick_target(fragment);
     int bit_index;
@@ -370,7 +408,7 @@ task automatic test_top_upset_retry();
     rings[0].post(job);
     rings[0].notify();
     wait_operand_read(0, from, 200_000, seen);
-    wait_cycles(200 + $urandom % 1500);
+    wait_cycles(32 + $urandom % window);
     upset(flop, bit_index);
     $display("[%0t] attempt %0d: upset %s bit %0d", $time, a, flop_name(flop), bit_index);
 
