@@ -324,6 +324,12 @@ task automatic check_reliability(abx_job job, bit [31:0] want_csum, bit [31:0] w
   axil.read32(16'(ABX_CSUM_MISMATCH), csum);
   axil.read32(16'(ABX_TILE_RETRY), retries);
   read_error_log(entries);
+
+  // Poll for a failed job's entry, because it follows the used.idx B response
+  for (int poll = 0; poll < 40 && want_log_code >= 0 && entries.size() == 0; poll++) begin
+    wait_cycles(25);
+    read_error_log(entries);
+  end
   abx_tb_report::check(csum == want_csum, $sformatf(
                        "%s: CSUM_MISMATCH %0d, expected %0d", job.name, csum, want_csum));
   abx_tb_report::check(retries == want_retry, $sformatf(
