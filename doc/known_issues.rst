@@ -14,54 +14,25 @@ Failing tests
 
    * - Test
      - Reason
-   * - top_job_error_kinds
-     - After an error response on a descriptor-table read the queue enters
-       needs-reset, but LAST_ERROR shows the READ_ERROR (0x05) of an earlier
-       job instead of RING_READ_ERROR (0x21) on the small build, because
-       NEEDS_RESET shows a few cycles before the fault reaches LAST_ERROR
-       through the log. A fix that took queue faults into LAST_ERROR on
-       arrival and released job entries on the used.idx B response passed
-       this test on the small and edge builds, but its return counters broke
-       their own bound in the ras formal harness, so it is not in this tree.
-   * - top_fault_isolation_figures
-     - The faulted queue was idle 2,611 cycles (small), 5,499 (edge) and
-       11,182 (server) after its last response, against 1,000, because an
-       aborted job kept its panel halves until the pass issue reached them.
-       Its halves are now released at once, and the test passes on the small
-       build (73 cycles) and the edge build. The line stays until it has
-       passed on the server build.
-   * - top_register_races
-     - A RING_CORRUPT entry of queue 1 appears a second time in the error
-       log after it was popped and the queue was reset, with no new ring
-       traffic of queue 1. The ring unit and the ras log were traced sending
-       it once, so the cause lies between them and the register block's log.
-   * - top_spad_double_bit
-     - After the job that read the two-bit errors fails with POISON, a later
-       job (after_poison_q1, 16 x 9 x 40 on queue 1) also returns POISON and
-       writes no D, while after_poison_q0 (one column tile, K = 24) returns
-       OK. The unit that reports the second poison has not been found.
-   * - top_ras_random_stress
-     - The test overflowed its own descriptor table on the edge and server
-       builds. It now posts a job only when the table has room and passes on
-       the small and edge builds; it has not been run again on the server
-       build.
    * - top_perf_queue_gap
-     - Two queued 256 x 256 x 256 INT8 jobs span 26,082 cycles against 16,051
-       for one, a gap of 1,839 cycles against the 200-cycle target (see
-       Targets).
-   * - top_rate_int8, top_rate_int4
-     - On the edge build, one more K step of 128 costs more array time than
-       its products need in three of the four orientations (see Targets).
+     - Two queued 256 x 256 x 256 INT8 jobs on the server build spanned 26,082
+       cycles against 16,051 for one, a gap of 1,839 cycles against the
+       200-cycle target, with two accumulator tile-buffer slots. The
+       accumulator now has three slots and the test gives a gap of 6 cycles
+       on the small build, but it has not run on the server build with them,
+       so it stays listed (see Targets).
+   * - top_rate_int8, top_rate_int4, top_rate_e4m3, top_rate_mxfp4
+     - One more K step costs fewer products a cycle than the array's peak in
+       three of the four orientations on the edge and server builds, and the
+       fourth (A not transposed, B transposed) comes out above the peak in
+       some runs, which the test now counts as a failure because such a span
+       difference is not array time (see Targets).
    * - coverage (``make coverage``)
-     - 17 of the 115 cover points of the test plan are not hit by the
-       small-build tests: CHECKSUM detail 1 and 2, POISON after a retry,
-       the avail.idx and used.idx wraps (reached only by ``make long``),
-       NOT_RETURNED, two log events in one cycle, ERR_POP meeting an
-       overflow, an interrupt raised by an error, IRQ_ACK meeting a
-       completion, RREADY and BREADY low, 64 reads and 32 writes
-       outstanding, and AW, W and AR stalls on the register port. Tests for
-       six of them run on the edge build only, which coverage does not
-       measure.
+     - 5 of the 115 cover points of the test plan are not hit by the
+       small-build tests: CHECKSUM detail 2 (tile-buffer upsets in the
+       tried tests never reached the writeback window), the avail.idx and
+       used.idx wraps (reached only by ``make long``), and 64 reads and 32
+       writes outstanding (top_port_limits peaks at 57 reads and 16 writes).
 
 Targets not met or not measured
 -------------------------------
@@ -72,65 +43,62 @@ Targets not met or not measured
 
    * - Target
      - Status
-   * - At least 85 % MAC utilization on a 512 x 512 x 1024 INT8 job (server)
-     - Met with A and B not transposed (88.4 %, ``make perf``,
-       top_perf_gemm_nn). The three other orientations are in the same list
-       and have not been run.
    * - At most 200 cycles between queued 256 x 256 x 256 jobs
-     - Missed after two attempts, best figure 1,839 cycles (``make perf``,
-       top_perf_queue_gap). The handover between jobs runs at the normal
-       pass spacing. Each 256-cycle pass takes about 313 cycles, because the
-       accumulator holds two tile-buffer slots and a slot stays busy for
-       about 2.4 passes (pass, skew, settle, wait for the head, stream to
-       post). A third slot, or a slot that takes its next pass while it
-       streams, is the fix and is not built.
+     - Not measured on the server build since the fix. Before it the gap was
+       1,839 cycles (``make perf``, top_perf_queue_gap), because each
+       256-cycle pass waited for one of two accumulator tile-buffer slots.
+       With a third slot the same test gives 6 cycles on the small build
+       (top_perf_queue_gap run on the small build with ``dv/run_tests.sh
+       -l``).
    * - 575 MHz (1.74 ns) on ASAP7
-     - Missed after two attempts. Best figure: worst slack -100,701 ps on the
-       edge build before buffering (``make synth BUILD=edge``). The run with
-       buffer trees built before placement ran out of memory, so no buffered
-       figure exists. Logic depth to pipeline: the accumulator's tile-buffer
-       row mux into the scratchpad write data (28 levels), the error log's
-       head check through its round-robin grant (25), the scratchpad's SECDED
-       encoder into the crossbar (22), and the feeder and sequencer load
-       logic (12). The server build has not finished synthesis.
+     - Missed after two attempts. Edge build, each unit buffered and timed on
+       its own with the port delays of the constraints at its boundary
+       (``make synth BUILD=edge``): worst slack -933 ps (ring), then cmpl
+       -747, post -551, acc -520, feed -398, rdma -383, wdma -274 and ras
+       -29 ps. seq, spad and csr pass, and the MAC cell (+728 ps) and check
+       cell (+38 ps) pass on their own. That table was taken on the RTL
+       before this tree's changes to post, rdma, wdma and acc, which were
+       made to shorten those paths (the post lane alone went from -551 to
+       -113 ps and rdma from -383 to -297 ps) and have not been timed in the
+       whole build. The array as a whole and the buffered units together
+       have not been timed. The server build has not finished synthesis: Yosys
+       spent over an hour in memory optimization and was stopped.
    * - 99 % of single-bit upsets detected or corrected
      - The server campaign of 2,000 upsets (``make campaign``) has not been
-       run. The small-build sample of 50 upsets detects or corrects every
-       upset that had an effect.
-   * - Faulted or reset queue idle within 1,000 cycles
-     - Met on the small build, 73 cycles for the faulted queue and 183 for
-       the reset queue, and the test passes on the edge build
-       (top_fault_isolation_figures, ``make test``). The server build has not
-       run it with the fix; its last figure, before the fix, was 11,182.
-   * - Job on another queue keeps 80 % of its solo throughput
-     - Met on every build (span ratio 1.009 small, 1.079 edge, 1.035 server
-       with a 256 x 256 x 256 INT8 job, top_fault_isolation_figures).
+       run. A partial campaign of 1,142 upsets on the small build
+       (``dv/fault/campaign.sh -b small -n 1200``, stopped by its time limit)
+       gave 933 without effect, 197 corrected, 9 detected, 2 wrong results and
+       1 hang, so 98.6 % of the upsets with an effect were detected or
+       corrected. The misses are in the accumulator's unprotected pass record
+       (u_acc.pass_r, two wrong results) and a converter valid flag
+       (s2_valid_r, one hang).
    * - Products a cycle in each format and orientation
-     - Edge build, one more K step of 128 (top_rate_int8, top_rate_int4),
-       orientations An Bn, At Bn, An Bt and At Bt: INT8 357, 186, 694 and 386
-       against 512; INT4 386, 222, 1,907 and 391 against 1,024. The An Bt
-       figures exceed the peak, so the span difference is not array time
-       alone and the method needs a count of array cycles. The server rate
-       tests (INT8, E4M3, MXFP4) are in ``make perf`` and have not been run.
-       MXFP4 feeds one K pair every other cycle by the architecture, which
-       gives 2,048 products a cycle on the server build against the 4,096 of
-       the requirements.
+     - One more K step, orientations An Bn, At Bn, An Bt and At Bt. Server
+       build, K 256 (``make perf``): INT8 1,389, 721, 2,283 and 1,390
+       against 2,048; E4M3 1,545, 772, 2,958 and 1,531 against 2,048; MXFP4
+       1,218, 743, 3,125 and 1,170 against 4,096. Edge build, K 128, with
+       three accumulator slots (``make test``): INT8 308, 170, 499 and 316
+       against 512; INT4 370, 220, 1,796 and 379 against 1,024. The server
+       figures were taken with two slots. The span method cannot isolate
+       array time, since no register counts array cycles, and the An Bt
+       figures above the peak show it. MXFP4 feeds one K pair every other
+       cycle by the architecture, which caps it at 2,048 products a cycle on
+       the server build against the 4,096 of the requirements.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.84 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
        dead reads from starving the others (``dv/unit/rdma/run.sh``).
    * - D stores of INT8 rows
-     - 0.26 to 0.28 beats a cycle at 250-cycle B latency, because each D row
-       is its own burst and 16 write credits per queue cover about 64 beats of
-       short rows (``dv/unit/wdma/run.sh``). Joining rows that follow each
-       other in memory into one burst up to 4 KiB reached 0.669 beats a cycle
-       in the unit testbench, but wrote bytes outside D in most top-level
-       tests, so it is not in this tree.
-   * - CI within half an hour
-     - Not met. The last complete CI run, with lint, elab and test alone,
-       took 2,853 s, most of it the server testbench's build and runs.
-       Coverage, formal and mutants now run beside them; a complete run of
-       the six has not been timed.
+     - Rows that follow each other in memory share one burst up to the 4 KiB
+       page end, and INT8 rows of a row block store at 0.584 beats a cycle
+       (server) and 0.458 (edge) at 250-cycle B latency
+       (``dv/unit/wdma/run.sh``, store_throughput). Rows with a pitch larger
+       than the row length still take one burst each, and joins stop between
+       row blocks and between descriptors.
+   * - CI within ten minutes
+     - Not met. The complete CI run (lint, elab, test, coverage, formal and
+       mutants side by side) took 3,652 s at the last landing, most of it the
+       server testbench's build and runs.
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------
@@ -141,29 +109,34 @@ Weaknesses found by review, probes and unit tests
 
    * - Weakness
      - Detail
+   * - Accumulator registers without protection
+     - The pass record (u_acc.pass_r) and the converters' valid flags carry
+       no parity or voting. The partial small-build campaign found two
+       wrong results and one hang there (see Targets).
    * - Feeder registers still without protection
-     - The report of dropped passes from the feeder to the accumulator
-       (o_skip_valid, o_skip_seq) is one register: a lost report leaves an
-       accumulator slot waiting, a false one retires a live pass. A voted
-       report was tried and taken back, because its unit test's false report
-       trips the accumulator's assertion that a report names an aborted pass.
-       The per-context idle countdowns only move the idle report when upset.
+     - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
        status, never a silent error. The MX scale side channel is outside the
-       integer-mode target.
+       integer-mode target. The dropped-pass report is now voted.
    * - Array control tags within a cell
-     - The cell's own control tags carry no parity. The accumulator lane
-       catches broken drain sequences and tag mismatches, and the upset
-       campaign has not yet confirmed that this is enough. A parity bit that
-       made a flagged cell drain at once was tried and taken back, because
-       that drain can meet another cell's drain in the same row.
-   * - Voted feeder registers in synthesis
-     - With the earlier synthesis script all eight voter modules of the edge
-       netlist kept one flop per bit, so the three copies were merged. The
-       script now puts the keep attribute on every flop behind a kept
-       register and ``syn/report.py`` fails when a voter has fewer than
-       three flops per bit. The fix is shown on abx_feed_port alone; the full
-       build has not been synthesized with it.
+     - The cells' own tags carry parity, and a flagged cell drops its drain
+       and sum, so the pass fails its checks and is retried. If the lost
+       drain is column 0 and the row's next block follows at the minimum
+       32-cycle spacing (server build), that next block is marked bad too,
+       so one upset can cost two retries or fail the job with a checksum
+       status, but the result is never silent. The array unit test has not
+       been run against a cell that ignores the parity, so it is not shown
+       that this test can fail.
+   * - Three tile-buffer slots and very short passes
+     - A 64-cycle INT4 pass on the edge build may still wait for a slot,
+       because a slot's tail (skew, settle, writeback or stream) lasts longer
+       than two such passes. This follows from the slot timing and has not
+       been measured.
+   * - Faulted-queue idle figure
+     - On the edge and server builds top_fault_isolation_figures prints a
+       negative idle time for the faulted queue (-190 and -223 cycles),
+       because its last used.idx B response comes before the last response to
+       its own dead reads. The test counts the queue as idle at that response.
    * - Server simulation speed
      - The flat server testbench runs at about 160 cycles per CPU-second,
        because Verilator emits the MAC cell's code once per instance. The
@@ -187,16 +160,16 @@ Weaknesses found by review, probes and unit tests
 Features and sign-off steps not yet built
 -----------------------------------------
 
-- Mutants (deliberate test bugs, ``dv/mutants/mutants.tsv``): rows m01, m03,
-  m06, m18 and m23 left the table because their lines are gone, and m31 to
-  m35 were drawn in their place. Five rows have run and were killed (m02, m10
-  and m34 by the completion harness, m05 by the read engine testbench, m12
-  by the register block testbench), and only these run in CI, after a check
-  that every row's line is in the tree. m33 is waived as equivalent (the
-  negated product term of the edge build's integer path is always zero).
-  m04 and m07 ran without a verdict (wall-clock limits on an overloaded
-  machine) and the other 22 rows have not run, so no survivor is known yet
-  and those rows do not run in CI.
+- Mutants (deliberate test bugs, ``dv/mutants/mutants.tsv``): 19 of the 30
+  rows have a verdict, recorded at the end of the table. 17 are killed and 16
+  of those run in CI after a check that every row's line is in the tree; m31
+  (killed when tb_post reached its time limit) and m33 (waived as equivalent,
+  the negated product term of the edge build's integer path is always zero)
+  do not. m21 (the sign bit of a four-bit decode in the array package)
+  survives tb_array and has no killing test yet. m29 hangs tb_acc and its
+  unoptimized build reached the wall-clock limit before the testbench's own
+  time limit, so it has no verdict. m08 and m13 were stopped unfinished, and
+  m11, m14, m15, m20, m24, m25, m30 and m32 have not run.
 - Coverage is measured on the small build only. The edge build's branches
   without FP are not counted, and CMD_INVALID detail 3 has no cover point
   because the small build accepts every format.
@@ -205,9 +178,12 @@ Features and sign-off steps not yet built
   the four-queue completion harness is run in Verilator only.
 - ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
   synthesized netlist have not been run.
-- The server upset campaign and the full-size MXFP4 super-tile test
-  (``make long``) have not been run.
-- Of the 23 tests of the reduced build that run on the server build only in
-  ``make long`` (``dv/tests/server_long.list``), 5 have run on the server build
-  and passed. The other 18 pass on the small and edge builds but have not run
-  on the server build yet.
+- The server upset campaign (``make campaign``) has not been run.
+- Of the 27 tests of the reduced build that run on the server build only in
+  ``make long`` (``dv/tests/server_long.list``), 11 have run on the server build
+  and passed (top_int8_transpose, top_ring_malformed, top_disable_mid_job,
+  top_enable_acts_as_doorbell, top_error_log, top_dwrite_error,
+  top_queue_reset_mid_job, top_doorbell_during_reset, top_reset_block_alone,
+  top_budget_expiry, top_four_bit_padding). top_int8_multi_super and
+  top_scrub_idle_line were stopped without a verdict, and the other 14 pass
+  on the small and edge builds but have not run on the server build.
