@@ -103,6 +103,7 @@ module abx_csr_queue
   logic write_ack;
   logic ring_write_ok;
   logic enable_request;
+  logic enabled;
   logic reset_request;
   logic enable_check_ok;
   logic size_pow2;
@@ -122,6 +123,10 @@ module abx_csr_queue
   assign resetting = reset_pend_r || i_status.state == QS_RESETTING;
   assign needs_reset = i_status.state == QS_NEEDS_RESET && !reset_pend_r;
   assign active = i_status.state == QS_ACTIVE || i_status.state == QS_DRAINING;
+
+  // Show a faulted queue disabled at once. The lifecycle unit's forced disable
+  // clears enable_r one cycle after its state shows needs-reset.
+  assign enabled = enable_r && !needs_reset;
   assign reset_done = i_status.reset_done && !enable_r && !reset_pend_r;
   assign locked = enable_r || reset_pend_r || i_locked;
   assign reset_end = i_status.reset_done && !reset_done_seen_r;
@@ -366,7 +371,7 @@ module abx_csr_queue
       OFF_USED_LO: o_rdata = used_r[31:0];
       OFF_USED_HI: o_rdata = used_r[63:32];
       OFF_SIZE: o_rdata = {16'd0, size_r};
-      OFF_CTRL: o_rdata = {30'd0, resetting, enable_r};
+      OFF_CTRL: o_rdata = {30'd0, resetting, enabled};
       OFF_STATUS:
       o_rdata = {
         16'd0,
@@ -377,7 +382,7 @@ module abx_csr_queue
         resetting,
         needs_reset,
         active,
-        enable_r
+        enabled
       };
       OFF_IRQ_CTRL: o_rdata = {irq_threshold_r, 15'd0, irq_enable_r};
       OFF_IRQ_TIMER: o_rdata = irq_limit_r;
@@ -421,6 +426,8 @@ module abx_csr_queue
   assert property (o_reset_req |-> reset_pend_r && !enable_r);
   assert property (reset_done |-> !resetting && !enable_r);
   assert property (pending_r == '0 |-> !expired_r);
+  // A needs-reset queue loses its enable by the next cycle
+  assert property (needs_reset |=> !enable_r);
 `endif
 
 endmodule : abx_csr_queue
