@@ -14,13 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - top_perf_queue_gap
-     - Two queued 256 x 256 x 256 INT8 jobs on the server build spanned 26,082
-       cycles against 16,051 for one, a gap of 1,839 cycles against the
-       200-cycle target, with two accumulator tile-buffer slots. The
-       accumulator now has three slots and the test gives a gap of 6 cycles
-       on the small build, but it has not run on the server build with them,
-       so it stays listed (see Targets).
    * - top_rate_int8, top_rate_int4, top_rate_e4m3, top_rate_mxfp4
      - One more K step costs fewer products a cycle than the array's peak in
        three of the four orientations on the edge and server builds, and the
@@ -43,13 +36,6 @@ Targets not met or not measured
 
    * - Target
      - Status
-   * - At most 200 cycles between queued 256 x 256 x 256 jobs
-     - Not measured on the server build since the fix. Before it the gap was
-       1,839 cycles (``make perf``, top_perf_queue_gap), because each
-       256-cycle pass waited for one of two accumulator tile-buffer slots.
-       With a third slot the same test gives 6 cycles on the small build
-       (top_perf_queue_gap run on the small build with ``dv/run_tests.sh
-       -l``).
    * - 575 MHz (1.74 ns) on ASAP7
      - Missed after two attempts. Edge build, each unit buffered and timed on
        its own with the port delays of the constraints at its boundary

@@ -76,7 +76,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | measurement | result | measured by |
 |---|---|---|
 | MAC utilization, 512 x 512 x 1024 INT8, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | 88.4 % (148,319 cycles) / 95.6 % (137,114) / 91.6 % (143,060) / 93.9 % (139,639), target 85 % (at most 154,202 cycles); measured with two accumulator slots | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt) |
-| Gap between two queued 256 x 256 x 256 INT8 jobs | Server, two accumulator slots: 1,839 cycles (target 200), two jobs span 26,082 cycles, one alone 16,051. Small build, three slots: 6 cycles. The server build has not run it with three slots. | `make perf` (top_perf_queue_gap); on small with `dv/run_tests.sh -l` |
+| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | -7 cycles: one job spans 14,394 cycles and two jobs 22,579, so the second job adds 8,185 cycles for its 8,192 cycles of passes. With two accumulator slots, before the third, the gap was 1,839 cycles. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | 50 upsets in INT8 and INT4 jobs: 42 without effect, 8 corrected, none missed. A partial run of 1,142 upsets: 933 without effect, 197 corrected, 9 detected, 2 wrong results and 1 hang (98.6 % of those with an effect detected or corrected, target 99 %). The server campaign has not been run. The directed upset tests of `dv/tests/fault_small.list` pass. | `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`); `dv/fault/campaign.sh -b small -n 1200` |
