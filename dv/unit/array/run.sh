@@ -2,7 +2,8 @@
 # Array unit tests, on the small and edge builds unless BUILDS names others
 set -u
 cd "$(dirname "$0")/../../.."
-BUILD_DIR=${BUILD_DIR:-build/unit/array}
+# Build in the folder given, so that runs side by side never share one
+BUILD_DIR=${1:-${BUILD_DIR:-build/unit/array}}
 SEED=${SEED:-1}
 BUILDS=${BUILDS:-"small edge"}
 total_pass=0

@@ -3,7 +3,8 @@
 # builds unless BUILDS names others
 set -u
 cd "$(dirname "$0")/../../.."
-BUILD_DIR=${BUILD_DIR:-build/unit/feed}
+# Build in the folder given, so that runs side by side never share one
+BUILD_DIR=${1:-${BUILD_DIR:-build/unit/feed}}
 SEED=${SEED:-1}
 BUILDS=${BUILDS:-"small edge"}
 total_pass=0
