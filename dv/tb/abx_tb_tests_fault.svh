@@ -95,6 +95,21 @@ task automatic upset(int flop, int bit_index);
 `endif
 endtask
 
+// Wait, at most a limit of cycles, until a register takes a new value, so that an
+// upset lands in one that carries data rather than one left idle
+task automatic wait_flop_change(int flop, longint unsigned limit);
+`ifdef ABX_TB_FAULT
+  bit before[$];
+  longint unsigned start = cycle;
+  @(negedge clk);
+  for (int b = 0; b < abx_fault_width(flop); b++) before.push_back(abx_fault_peek(flop, b) != 0);
+  while (cycle - start < limit) begin
+    @(negedge clk);
+    foreach (before[b]) if ((abx_fault_peek(flop, b) != 0) != before[b]) return;
+  end
+`endif
+endtask
+
 // Wait for the scratchpad clear after reset. STATUS.SPAD_READY is checked by the
 // register tests, so here its absence only costs a fixed wait.
 task automatic wait_spad_clear();
@@ -415,6 +430,7 @@ task automatic test_top_upset_retry();
     rings[0].notify();
     wait_operand_read(0, from, 200_000, seen);
     wait_cycles(32 + $urandom % window);
+    wait_flop_change(flop, window);
     upset(flop, bit_index);
     $display("[%0t] attempt %0d: upset %s bit %0d", $time, a, flop_name(flop), bit_index);
 
