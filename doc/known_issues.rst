@@ -21,11 +21,12 @@ Failing tests
        some runs, which the test now counts as a failure because such a span
        difference is not array time (see Targets).
    * - coverage (``make coverage``)
-     - 5 of the 115 cover points of the test plan are not hit by the
-       small-build tests: CHECKSUM detail 2 (tile-buffer upsets in the
-       tried tests never reached the writeback window), the avail.idx and
-       used.idx wraps (reached only by ``make long``), and 64 reads and 32
-       writes outstanding (top_port_limits peaks at 57 reads and 16 writes).
+     - 4 of the 115 cover points of the test plan are not hit by the
+       small-build tests: the avail.idx and used.idx wraps (reached only by
+       ``make long``), and 64 reads and 32 writes outstanding
+       (top_port_limits peaks at 57 reads and 16 writes). CHECKSUM detail 2
+       was hit in the last run, but no test aims at it: tile-buffer upsets in
+       the tried tests never reached the writeback window.
 
 Targets not met or not measured
 -------------------------------

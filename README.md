@@ -87,7 +87,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.584 beats a cycle (server), 0.458 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all ports active | 4.9 to 5.1 lines a cycle, worst wait 23 cycles against a bound of 25 | `dv/unit/spad/run.sh` |
 | Synthesis, edge build, ASAP7 | 1,829,007 cells, 294,638 flops, 391 RAM macros, 406,224 um2; every voter keeps three flops per bit. Worst slack of the units timed on their own after buffering -933 ps (ring) against 1.74 ns; table below. The server build has not finished synthesis. | `make synth BUILD=edge` |
-| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.1 % (899 of 907 points), branches 98.4 % (1,710 of 1,738), 110 of 115 cover points hit, excluded points listed with reasons | `make coverage` |
+| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.2 % (924 of 931 points), branches 98.7 % (1,758 of 1,782), 111 of 115 cover points hit, excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 19 of 30 rows with a verdict: 17 killed, 1 waived as equivalent, 1 surviving (m21); 16 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
 | Top-level suites | Small build: 61 passed, 4 known failures. Edge build: 59 passed, 4 known failures. Server build: of the 41 tests in its list, 38 passed and 3 are known failures; 5 of the 23 tests of the server long list had run (top_int8_transpose, top_ring_malformed, top_disable_mid_job, top_enable_acts_as_doorbell, top_error_log), all passed. The known failures are named in `doc/known_issues.rst`. | `make test` (suites top_small, top_edge, top_server) |
