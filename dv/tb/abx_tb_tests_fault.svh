@@ -99,13 +99,13 @@ endtask
 // upset lands in one that carries data rather than one left idle
 task automatic wait_flop_change(int flop, longint unsigned limit);
 `ifdef ABX_TB_FAULT
-  bit before[$];
+  bit previous[$];
   longint unsigned start = cycle;
   @(negedge clk);
-  for (int b = 0; b < abx_fault_width(flop); b++) before.push_back(abx_fault_peek(flop, b) != 0);
+  for (int b = 0; b < abx_fault_width(flop); b++) previous.push_back(abx_fault_peek(flop, b) != 0);
   while (cycle - start < limit) begin
     @(negedge clk);
-    foreach (before[b]) if ((abx_fault_peek(flop, b) != 0) != before[b]) return;
+    foreach (previous[b]) if ((abx_fault_peek(flop, b) != 0) != previous[b]) return;
   end
 `endif
 endtask
