@@ -167,10 +167,11 @@ Features and sign-off steps not yet built
   synthesized netlist have not been run.
 - The server upset campaign (``make campaign``) has not been run.
 - Of the 27 tests of the reduced build that run on the server build only in
-  ``make long`` (``dv/tests/server_long.list``), 11 have run on the server build
+  ``make long`` (``dv/tests/server_long.list``), 13 have run on the server build
   and passed (top_int8_transpose, top_ring_malformed, top_disable_mid_job,
-  top_enable_acts_as_doorbell, top_error_log, top_dwrite_error,
-  top_queue_reset_mid_job, top_doorbell_during_reset, top_reset_block_alone,
-  top_budget_expiry, top_four_bit_padding). top_int8_multi_super and
-  top_scrub_idle_line were stopped without a verdict, and the other 14 pass
-  on the small and edge builds but have not run on the server build.
+  top_enable_acts_as_doorbell, top_error_log, top_operand_read_error,
+  top_dwrite_error, top_queue_reset_mid_job, top_queue_reset_tile_store,
+  top_doorbell_during_reset, top_reset_block_alone, top_budget_expiry,
+  top_four_bit_padding). top_int8_multi_super and top_scrub_idle_line were
+  stopped without a verdict, and the other 12 pass on the small and edge
+  builds but have not run on the server build.

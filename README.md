@@ -90,7 +90,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.2 % (924 of 931 points), branches 98.7 % (1,758 of 1,782), 111 of 115 cover points hit, excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 19 of 30 rows with a verdict: 17 killed, 1 waived as equivalent, 1 surviving (m21); 16 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
-| Top-level suites | Small build: 75 tests, all pass. Edge build: 75 tests, 73 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: 41 of 41 pass; 11 of the 27 tests of the server long list have run and passed on it. In the last full run top_needs_reset_isolation failed on the small and edge builds; after the fix to STATUS.ENABLED it passes on both, run with the register and reset tests around it. | `make test` (suites top_small, top_edge, top_server) |
+| Top-level suites | Small build: 75 tests, all pass. Edge build: 75 tests, 73 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: 41 of 41 pass; 13 of the 27 tests of the server long list have run and passed on it. In the last full run top_needs_reset_isolation failed on the small and edge builds; after the fix to STATUS.ENABLED it passes on both, run with the register and reset tests around it. | `make test` (suites top_small, top_edge, top_server) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
