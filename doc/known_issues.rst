@@ -84,8 +84,10 @@ Targets not met or not measured
        row blocks and between descriptors.
    * - CI within ten minutes
      - Not met. The complete CI run (lint, elab, test, coverage, formal and
-       mutants side by side) took 3,652 s at the last landing, most of it the
-       server testbench's build and runs.
+       mutants side by side) took 3,652 s at the last landing. In the final
+       rehearsal of this tree on the development machine, coverage took
+       3,031 s and the 16 mutant rows 4,455 s (the accumulator rows about 800
+       s each), beside the server testbench's build and runs.
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------
