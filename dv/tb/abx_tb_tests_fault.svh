@@ -364,8 +364,6 @@ task automatic check_reliability(abx_job job, bit [31:0] want_csum, bit [31:0] w
         ));
 endtask
 
-// One upset mid-job into a TARGET register: retried once, exact, counted. Jobs are
-// repeated with fresh upsets until one upset had an effect.
 // Cycles from the first operand read to the first D write of a middle-sized job
 // without an upset. The retry test draws its upset time from this window, so that
 // the upset lands while a job computes however fast the block runs.
@@ -402,6 +400,8 @@ task automatic upset_window(output longint unsigned window);
            $time, window);
 endtask
 
+// One upset mid-job into a TARGET register: retried once, exact, counted. Jobs are
+// repeated with fresh upsets until one upset had an effect.
 task automatic test_top_upset_retry();
   int unsigned attempts = 16;
   int unsigned effective = 0;
