@@ -12,6 +12,7 @@ rtl/lib/abx_reg_slice.sv
 rtl/lib/abx_pipe.sv
 rtl/lib/abx_secded_enc.sv
 rtl/lib/abx_secded_dec.sv
+rtl/lib/abx_vote.sv
 rtl/acc/abx_acc_fp_pkg.sv
 rtl/acc/abx_acc_pkg.sv
 rtl/array/abx_array_pkg.sv
@@ -42,7 +43,6 @@ rtl/feed/abx_feed_fifo.sv
 rtl/feed/abx_feed_gen.sv
 rtl/feed/abx_feed_port.sv
 rtl/feed/abx_feed_skew.sv
-rtl/feed/abx_feed_vote.sv
 rtl/feed/abx_feed_xbuf.sv
 rtl/post/abx_post.sv
 rtl/post/abx_post_fp_mul.sv

@@ -54,101 +54,128 @@ module abx_acc
     SL_OPEN   = 3'd7
   } slot_state_e;
 
+  // Slot control, voted
+  typedef struct packed {
+    slot_state_e [SLOTS-1:0]        state;
+    logic [SLOTS-1:0][SETTLE_W-1:0] settle;
+    logic [SLOTS-1:0]               arr_bad;
+    logic [SLOTS-1:0]               failed;
+    logic [SLOTS-1:0]               aborted;
+    logic [SLOTS-1:0]               skipped;
+    logic [SLOTS-1:0]               bad;
+    slot_idx_t                      next;
+    slot_idx_t                      head;
+  } ctl_t;
+
+  // Writeback, stream and scratchpad request walk of the head slot, voted
+  typedef struct packed {
+    logic [ROW_W:0]        wb_row;
+    logic [LINE_IDX_W-1:0] wb_line;
+    logic [ROW_W:0]        st_row;
+    logic [BEAT_W-1:0]     st_beat;
+    logic [ROW_W:0]        rd_row;
+    logic                  row_valid;
+    logic                  out_presented;
+    logic                  sp_presented;
+    logic                  sp_was_wb;
+  } walk_t;
+
+  // Preload control, voted
+  typedef struct packed {
+    logic      active;
+    logic      early;
+    logic      ready;
+    slot_idx_t slot;
+  } pre_t;
+
+  // Preload row sum control, voted
+  typedef struct packed {
+    logic             sum1_valid;
+    slot_idx_t        sum1_slot;
+    logic [ROW_W-1:0] sum1_row;
+    logic             sum2_valid;
+    slot_idx_t        sum2_slot;
+    logic [ROW_W-1:0] sum2_row;
+  } sum_ctl_t;
+
   // Slots, one per tile buffer
-  slot_state_e [     SLOTS-1:0]                                state_r;
-  pass_t       [     SLOTS-1:0]                                pass_r;
-  logic        [     SLOTS-1:0][ SETTLE_W-1:0]                 settle_r;
-  logic        [     SLOTS-1:0]                                arr_bad_r;
-  logic        [     SLOTS-1:0]                                failed_r;
-  logic        [     SLOTS-1:0]                                aborted_r;
-  logic        [     SLOTS-1:0]                                skipped_r;
-  logic        [     SLOTS-1:0]                                bad_r;
-  logic        [     SLOTS-1:0]                                err_sent_r;
-  slot_idx_t                                                   next_r;
-  slot_idx_t                                                   head_r;
-  logic        [     SLOTS-1:0]                                slot_aborted;
-  logic                                                        accept;
+  ctl_t                                                       ctl;
+  ctl_t                                                       ctl_nxt;
+  slot_pass_t [     SLOTS-1:0]                                pass;
+  slot_pass_t [     SLOTS-1:0]                                pass_nxt;
+  logic       [     SLOTS-1:0]                                err_sent_r;
+  logic       [     SLOTS-1:0]                                slot_aborted;
+  logic                                                       accept;
 
   // Lanes
-  lane_slot_t  [     SLOTS-1:0]                                lane_slot;
-  logic        [     SLOTS-1:0]                                lane_start;
-  logic        [     SLOTS-1:0]                                lane_release;
-  logic        [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_done;
-  logic        [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_bad;
-  entry_t      [ARRAY_ROWS-1:0][    SLOTS-1:0][ARRAY_COLS-1:0] lane_buf;
-  logic        [ARRAY_ROWS-1:0][COL_IDX_W-1:0]                 lane_col;
-  logic        [ARRAY_ROWS-1:0][ MX_PTR_W-1:0]                 lane_mx_ptr;
-  logic        [     SLOTS-1:0]                                all_done_r;
-  logic        [     SLOTS-1:0]                                any_bad_r;
+  lane_slot_t [     SLOTS-1:0]                                lane_slot;
+  logic       [     SLOTS-1:0]                                lane_start;
+  logic       [     SLOTS-1:0]                                lane_release;
+  logic       [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_done;
+  logic       [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_bad;
+  entry_t     [ARRAY_ROWS-1:0][    SLOTS-1:0][ARRAY_COLS-1:0] lane_buf;
+  logic       [ARRAY_ROWS-1:0][COL_IDX_W-1:0]                 lane_col;
+  logic       [ARRAY_ROWS-1:0][ MX_PTR_W-1:0]                 lane_mx_ptr;
+  logic       [     SLOTS-1:0]                                all_done;
+  logic       [     SLOTS-1:0]                                all_done_nxt;
+  logic       [     SLOTS-1:0]                                any_bad;
+  logic       [     SLOTS-1:0]                                any_bad_nxt;
 
   // Preload
-  logic                                                        pre_active_r;
-  logic                                                        pre_early_r;
-  logic                                                        pre_ready_r;
-  logic                                                        early_need;
-  logic                                                        early_start;
-  logic        [     SLOTS-1:0]                                lane_pre_begin;
-  slot_idx_t                                                   pre_slot_r;
-  logic        [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_r;
-  logic        [     OUT_W-1:0]                                pre_out_r;
-  logic                                                        pre_more;
-  logic        [LINE_IDX_W-1:0]                                pre_line;
-  logic        [       ROW_W:0]                                pre_row;
-  logic                                                        pre_req;
-  logic                                                        pre_take;
+  pre_t                                                       pre;
+  pre_t                                                       pre_nxt;
+  logic                                                       early_need;
+  logic                                                       early_start;
+  logic       [     SLOTS-1:0]                                lane_pre_begin;
+  logic       [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_r;
+  logic       [     OUT_W-1:0]                                pre_out_r;
+  logic                                                       pre_more;
+  logic       [LINE_IDX_W-1:0]                                pre_line;
+  logic       [       ROW_W:0]                                pre_row;
+  logic                                                       pre_req;
+  logic                                                       pre_take;
 
   // Scratchpad responses
-  logic                                                        rsp_expect;
-  slot_idx_t                                                   rsp_slot;
-  logic        [     ROW_W-1:0]                                rsp_row;
-  logic        [LINE_IDX_W-1:0]                                rsp_line;
-  logic                                                        rsp_write;
-  logic        [ LINE_VALS-1:0][         31:0]                 rsp_data;
+  logic                                                       rsp_expect;
+  slot_idx_t                                                  rsp_slot;
+  logic       [     ROW_W-1:0]                                rsp_row;
+  logic       [LINE_IDX_W-1:0]                                rsp_line;
+  logic                                                       rsp_write;
+  logic       [ LINE_VALS-1:0][         31:0]                 rsp_data;
 
   // Preload row sums
-  logic                                                        sum1_valid_r;
-  slot_idx_t                                                   sum1_slot_r;
-  logic        [     ROW_W-1:0]                                sum1_row_r;
-  logic        [SUM_GROUPS-1:0][         31:0]                 sum1_part_r;
-  logic                                                        sum2_valid_r;
-  slot_idx_t                                                   sum2_slot_r;
-  logic        [     ROW_W-1:0]                                sum2_row_r;
-  logic        [          31:0]                                sum2_total_r;
+  sum_ctl_t                                                   sum_ctl;
+  sum_ctl_t                                                   sum_ctl_nxt;
+  logic       [SUM_GROUPS-1:0][         31:0]                 sum1_part_r;
+  logic       [          31:0]                                sum2_total_r;
 
   // Writeback and stream of the head slot
-  logic        [       ROW_W:0]                                wb_row_r;
-  logic        [LINE_IDX_W-1:0]                                wb_line_r;
-  logic                                                        wb_req;
-  logic                                                        wb_take;
-  logic                                                        wb_last;
-  logic        [       ROW_W:0]                                st_row_r;
-  logic        [    BEAT_W-1:0]                                st_beat_r;
-  logic                                                        st_last;
-  logic                                                        st_row_last;
-  logic                                                        out_presented_r;
-  logic                                                        sp_presented_r;
-  logic                                                        sp_was_wb_r;
-  logic                                                        head_out;
-  logic        [       ROW_W:0]                                rd_row_r;
-  logic                                                        row_valid_r;
-  entry_t      [ARRAY_COLS-1:0]                                row_r;
-  logic                                                        row_load;
-  logic                                                        row_pop;
+  walk_t                                                      walk;
+  walk_t                                                      walk_nxt;
+  logic                                                       wb_req;
+  logic                                                       wb_take;
+  logic                                                       wb_last;
+  logic                                                       st_last;
+  logic                                                       st_row_last;
+  logic                                                       head_out;
+  entry_t     [ARRAY_COLS-1:0]                                row_r;
+  logic                                                       row_load;
+  logic                                                       row_pop;
 
   // MX records
-  mx_blk_t     [  MX_DEPTH-1:0]                                mx_r;
-  logic        [  MX_DEPTH-1:0]                                mx_valid_r;
-  logic        [  MX_PTR_W-1:0]                                mx_wr_r;
-  logic        [  MX_PTR_W-1:0]                                mx_free_r;
-  col_scale_t  [ARRAY_ROWS-1:0]                                col_chain;
-  col_scale_t  [ARRAY_ROWS-1:1]                                col_chain_r;
+  mx_blk_t    [  MX_DEPTH-1:0]                                mx_r;
+  logic       [  MX_DEPTH-1:0]                                mx_valid_r;
+  logic       [  MX_PTR_W-1:0]                                mx_wr_r;
+  logic       [  MX_PTR_W-1:0]                                mx_free_r;
+  col_scale_t [ARRAY_ROWS-1:0]                                col_chain;
+  col_scale_t [ARRAY_ROWS-1:1]                                col_chain_r;
 
   // Pass done and errors
-  logic                                                        done_fire;
-  logic        [     SLOTS-1:0]                                err_want;
-  logic        [     SLOTS-1:0]                                parity_hit;
-  logic        [ PENDING_W-1:0]                                cksum_pending_r;
-  logic        [     SLOTS-1:0]                                cksum_hit;
+  logic                                                       done_fire;
+  logic       [     SLOTS-1:0]                                err_want;
+  logic       [     SLOTS-1:0]                                parity_hit;
+  logic       [ PENDING_W-1:0]                                cksum_pending_r;
+  logic       [     SLOTS-1:0]                                cksum_hit;
 
   function automatic logic is_fp(fmt_in_e fmt);
     return FP_ENABLE && (fmt == FMT_E4M3 || fmt == FMT_MXFP4);
@@ -173,24 +200,24 @@ module abx_acc
   assign early_need = i_pass_valid && is_fp(
       i_pass.fmt
   ) && !i_pass.first_k && !i_ctx_abort[i_pass.ctx];
-  assign early_start = early_need && state_r[next_r] == SL_FREE && !pre_active_r && !pre_ready_r;
+  assign early_start = early_need && ctl.state[ctl.next] == SL_FREE && !pre.active && !pre.ready;
 
   // Accept a pass into the next slot when no preload is under way
-  assign o_pass_ready = i_rst_n && state_r[next_r] == SL_FREE && !pre_active_r &&
-      (!early_need || pre_ready_r);
+  assign o_pass_ready = i_rst_n && ctl.state[ctl.next] == SL_FREE && !pre.active &&
+      (!early_need || pre.ready);
   assign accept = i_pass_valid && o_pass_ready && i_feed_ready;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_aborted[s] = state_r[s] != SL_FREE && (aborted_r[s] || i_ctx_abort[pass_r[s].ctx]);
-      lane_start[s] = accept && next_r == slot_idx_t'(s);
-      lane_pre_begin[s] = early_start && next_r == slot_idx_t'(s);
-      lane_slot[s].active = state_r[s] != SL_FREE;
-      lane_slot[s].skipped = skipped_r[s];
-      lane_slot[s].seq = pass_r[s].id[PASS_SEQ_W-1:0];
-      lane_slot[s].is_fp = is_fp(pass_r[s].fmt);
-      lane_slot[s].mxfp4 = pass_r[s].fmt == FMT_MXFP4;
-      lane_slot[s].blocks = pass_blocks(pass_r[s].fmt, pass_r[s].k_len);
+      slot_aborted[s] = ctl.state[s] != SL_FREE && (ctl.aborted[s] || i_ctx_abort[pass[s].ctx]);
+      lane_start[s] = accept && ctl.next == slot_idx_t'(s);
+      lane_pre_begin[s] = early_start && ctl.next == slot_idx_t'(s);
+      lane_slot[s].active = ctl.state[s] != SL_FREE;
+      lane_slot[s].skipped = ctl.skipped[s];
+      lane_slot[s].seq = pass[s].id[PASS_SEQ_W-1:0];
+      lane_slot[s].is_fp = is_fp(pass[s].fmt);
+      lane_slot[s].mxfp4 = pass[s].fmt == FMT_MXFP4;
+      lane_slot[s].blocks = pass_blocks(pass[s].fmt, pass[s].k_len);
     end
   end
 
@@ -211,9 +238,9 @@ module abx_acc
     end
 
     assign start_loaded = i_pass.first_k || (ROW_W + 1)'(r) >= i_pass.rows;
-    assign start_keep = pre_ready_r && (ROW_W + 1)'(r) < i_pass.rows;
+    assign start_keep = pre.ready && (ROW_W + 1)'(r) < i_pass.rows;
     assign pre_valid = rsp_write && rsp_row == ROW_W'(r);
-    assign pre_sum_valid = sum2_valid_r && sum2_row_r == ROW_W'(r);
+    assign pre_sum_valid = sum_ctl.sum2_valid && sum_ctl.sum2_row == ROW_W'(r);
 
     abx_acc_lane u_lane (
         .i_clk          (i_clk),
@@ -229,7 +256,7 @@ module abx_acc
         .i_pre_line     (rsp_line),
         .i_pre_data     (rsp_data),
         .i_pre_sum_valid(pre_sum_valid),
-        .i_pre_sum_slot (sum2_slot_r),
+        .i_pre_sum_slot (sum_ctl.sum2_slot),
         .i_pre_sum      (sum2_total_r),
         .i_drain        (i_drain[r]),
         .i_chk          (i_chk[r]),
@@ -243,26 +270,30 @@ module abx_acc
     );
   end
 
-  // Gather lane status
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      all_done_r <= '0;
-      any_bad_r  <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        all_done_r[s] <= !lane_start[s];
-        any_bad_r[s]  <= 1'b0;
-        for (int r = 0; r < ARRAY_ROWS; r++) begin
-          if (!lane_done[r][s]) begin
-            all_done_r[s] <= 1'b0;
-          end
-          if (lane_bad[r][s]) begin
-            any_bad_r[s] <= 1'b1;
-          end
+  // Gather lane status, voted because an early done would write back an unfinished fold
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      all_done_nxt[s] = !lane_start[s];
+      any_bad_nxt[s]  = 1'b0;
+      for (int r = 0; r < ARRAY_ROWS; r++) begin
+        if (!lane_done[r][s]) begin
+          all_done_nxt[s] = 1'b0;
+        end
+        if (lane_bad[r][s]) begin
+          any_bad_nxt[s] = 1'b1;
         end
       end
     end
   end
+
+  abx_vote #(
+      .WIDTH(2 * SLOTS)
+  ) u_lane_status (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({all_done_nxt, any_bad_nxt}),
+      .o_q    ({all_done, any_bad})
+  );
 
   // Queue MX records until the last lane has drained their block
   always_ff @(posedge i_clk) begin
@@ -311,7 +342,7 @@ module abx_acc
     pre_line = '0;
     pre_row  = '0;
     for (int h = ROW_LINES - 1; h >= 0; h--) begin
-      if (pre_row_r[h] < pass_r[pre_slot_r].rows &&
+      if (pre_row_r[h] < pass[pre.slot].rows &&
           (!pre_more || int'(pre_row_r[h]) + h * LINE_VALS <= int'(pre_row) + int'(pre_line) * LINE_VALS)) begin
         pre_more = 1'b1;
         pre_line = LINE_IDX_W'(h);
@@ -320,14 +351,14 @@ module abx_acc
     end
   end
 
-  assign pre_req = pre_active_r && pre_more && !slot_aborted[pre_slot_r];
-  assign wb_req  = state_r[head_r] == SL_WRITE && row_valid_r && !slot_aborted[head_r];
+  assign pre_req = pre.active && pre_more && !slot_aborted[pre.slot];
+  assign wb_req  = ctl.state[ctl.head] == SL_WRITE && walk.row_valid && !slot_aborted[ctl.head];
 
   // Hold a presented request; otherwise preload reads go before writeback
   logic sp_use_wb;
 
-  assign sp_use_wb = sp_presented_r ? sp_was_wb_r : !pre_req;
-  assign o_sp_valid = sp_presented_r || (sp_use_wb ? wb_req : pre_req);
+  assign sp_use_wb = walk.sp_presented ? walk.sp_was_wb : !pre_req;
+  assign o_sp_valid = walk.sp_presented || (sp_use_wb ? wb_req : pre_req);
   assign pre_take = o_sp_valid && i_sp_ready && !sp_use_wb;
   assign wb_take = o_sp_valid && i_sp_ready && sp_use_wb;
 
@@ -336,55 +367,62 @@ module abx_acc
     if (sp_use_wb) begin
       o_sp_req.we = 1'b1;
       o_sp_req.cw_en = '1;
-      o_sp_req.addr = psum_line(pass_r[head_r].tile, wb_row_r[ROW_W-1:0], wb_line_r);
+      o_sp_req.addr = psum_line(pass[ctl.head].tile, walk.wb_row[ROW_W-1:0], walk.wb_line);
       for (int v = 0; v < LINE_VALS; v++) begin
-        o_sp_req.wdata[32*v+:32] = row_r[int'(wb_line_r)*LINE_VALS+v][31:0];
+        o_sp_req.wdata[32*v+:32] = row_r[int'(walk.wb_line)*LINE_VALS+v][31:0];
       end
     end else begin
-      o_sp_req.addr = psum_line(pass_r[pre_slot_r].tile, pre_row[ROW_W-1:0], pre_line);
+      o_sp_req.addr = psum_line(pass[pre.slot].tile, pre_row[ROW_W-1:0], pre_line);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sp_presented_r <= 1'b0;
-      sp_was_wb_r <= 1'b0;
-    end else begin
-      sp_presented_r <= o_sp_valid && !i_sp_ready;
-      sp_was_wb_r <= sp_use_wb;
-    end
-  end
 
   // Walk the preload; an aborted preload stops and frees the lanes
   logic pre_issue_done;
 
-  assign pre_issue_done = !pre_more || slot_aborted[pre_slot_r];
+  assign pre_issue_done = !pre_more || slot_aborted[pre.slot];
+
+  logic pre_begin;
+
+  assign pre_begin = early_start || (accept && !i_pass.first_k && !pre.ready);
+
+  always_comb begin
+    pre_nxt = pre;
+    if (accept) begin
+      pre_nxt.ready = 1'b0;
+    end
+    if (pre_begin) begin
+      pre_nxt.active = 1'b1;
+      pre_nxt.early  = early_start;
+      pre_nxt.slot   = ctl.next;
+    end else if (pre.active) begin
+      if (pre_issue_done && !walk.sp_presented && pre_out_r == '0 && !pre_take) begin
+        pre_nxt.active = 1'b0;
+        pre_nxt.ready  = pre.early;
+      end
+    end
+  end
+
+  abx_vote #(
+      .WIDTH($bits(pre_t))
+  ) u_pre (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (pre_nxt),
+      .o_q    (pre)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pre_active_r <= 1'b0;
-      pre_early_r <= 1'b0;
-      pre_ready_r <= 1'b0;
-      pre_slot_r <= '0;
       pre_row_r <= '0;
       pre_out_r <= '0;
     end else begin
       pre_out_r <= pre_out_r + OUT_W'(pre_take) - OUT_W'(rsp_expect);
-      if (accept) begin
-        pre_ready_r <= 1'b0;
-      end
-      if (early_start || (accept && !i_pass.first_k && !pre_ready_r)) begin
-        pre_active_r <= 1'b1;
-        pre_early_r <= early_start;
-        pre_slot_r <= next_r;
+      if (pre_begin) begin
         pre_row_r <= '0;
-      end else if (pre_active_r) begin
+      end else if (pre.active) begin
         if (pre_take) begin
           pre_row_r[pre_line] <= pre_row_r[pre_line] + 1'b1;
-        end
-        if (pre_issue_done && !sp_presented_r && pre_out_r == '0 && !pre_take) begin
-          pre_active_r <= 1'b0;
-          pre_ready_r  <= pre_early_r;
         end
       end
     end
@@ -392,37 +430,58 @@ module abx_acc
 
   always_comb begin
     lane_release = '0;
-    if (pre_active_r && slot_aborted[pre_slot_r]) begin
-      lane_release[pre_slot_r] = 1'b1;
+    if (pre.active && slot_aborted[pre.slot]) begin
+      lane_release[pre.slot] = 1'b1;
     end
   end
 
-  // Match read data to its request
-  abx_pipe #(
-      .WIDTH (SLOT_W + ROW_W + LINE_IDX_W),
-      .STAGES(SPAD_RD_LAT)
-  ) u_rsp_track (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(pre_take),
-      .i_data ({pre_slot_r, pre_row[ROW_W-1:0], pre_line}),
-      .o_valid(rsp_expect),
-      .o_data ({rsp_slot, rsp_row, rsp_line})
-  );
+  // Match read data to its request. The stages are voted, since a lost or misrouted
+  // request leaves a lane waiting for its line.
+  localparam int unsigned TRACK_W = 1 + SLOT_W + ROW_W + LINE_IDX_W;
+
+  logic [SPAD_RD_LAT:0][TRACK_W-1:0] track;
+
+  assign track[0] = {pre_take, pre.slot, pre_row[ROW_W-1:0], pre_line};
+
+  for (genvar i = 1; i <= SPAD_RD_LAT; i++) begin : g_rsp_track
+    abx_vote #(
+        .WIDTH(TRACK_W)
+    ) u_stage (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (track[i-1][TRACK_W-1] ? track[i-1] : {1'b0, track[i][TRACK_W-2:0]}),
+        .o_q    (track[i])
+    );
+  end
+
+  assign {rsp_expect, rsp_slot, rsp_row, rsp_line} = track[SPAD_RD_LAT];
 
   assign rsp_write = rsp_expect && !slot_aborted[rsp_slot];
-  assign rsp_data  = i_sp_rsp.rdata;
+  assign rsp_data = i_sp_rsp.rdata;
 
   // Sum each preloaded line for the check after the fold
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum1_valid_r <= 1'b0;
-      sum2_valid_r <= 1'b0;
-    end else begin
-      sum1_valid_r <= rsp_write;
-      sum2_valid_r <= sum1_valid_r;
+  always_comb begin
+    sum_ctl_nxt = sum_ctl;
+    sum_ctl_nxt.sum1_valid = rsp_write;
+    sum_ctl_nxt.sum2_valid = sum_ctl.sum1_valid;
+    if (rsp_write) begin
+      sum_ctl_nxt.sum1_slot = rsp_slot;
+      sum_ctl_nxt.sum1_row  = rsp_row;
+    end
+    if (sum_ctl.sum1_valid) begin
+      sum_ctl_nxt.sum2_slot = sum_ctl.sum1_slot;
+      sum_ctl_nxt.sum2_row  = sum_ctl.sum1_row;
     end
   end
+
+  abx_vote #(
+      .WIDTH($bits(sum_ctl_t))
+  ) u_sum_ctl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (sum_ctl_nxt),
+      .o_q    (sum_ctl)
+  );
 
   logic [SUM_GROUPS-1:0][31:0] sum1_part;
   logic [          31:0]       sum2_total;
@@ -440,46 +499,24 @@ module abx_acc
 
   always_ff @(posedge i_clk) begin
     if (rsp_write) begin
-      sum1_slot_r <= rsp_slot;
-      sum1_row_r  <= rsp_row;
       sum1_part_r <= sum1_part;
     end
-    if (sum1_valid_r) begin
-      sum2_slot_r  <= sum1_slot_r;
-      sum2_row_r   <= sum1_row_r;
+    if (sum_ctl.sum1_valid) begin
       sum2_total_r <= sum2_total;
     end
   end
 
   // Read the head slot's rows one ahead of the writeback and the stream. The register keeps
   // the wide row mux out of the scratchpad write data and the beat to post.
-  assign head_out = state_r[head_r] == SL_WRITE || state_r[head_r] == SL_STREAM;
-  assign row_pop = (wb_take && wb_line_r == LINE_IDX_W'(ROW_LINES - 1)) ||
-      (state_r[head_r] == SL_STREAM && o_out_valid && i_out_ready && st_row_last);
-  assign row_load = head_out && rd_row_r < pass_r[head_r].rows && (!row_valid_r || row_pop);
+  assign head_out = ctl.state[ctl.head] == SL_WRITE || ctl.state[ctl.head] == SL_STREAM;
+  assign row_pop = (wb_take && walk.wb_line == LINE_IDX_W'(ROW_LINES - 1)) ||
+      (ctl.state[ctl.head] == SL_STREAM && o_out_valid && i_out_ready && st_row_last);
+  assign row_load = head_out && walk.rd_row < pass[ctl.head].rows && (!walk.row_valid || row_pop);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_row_r <= '0;
-      row_valid_r <= 1'b0;
-    end else if (!head_out) begin
-      rd_row_r <= '0;
-      row_valid_r <= 1'b0;
-    end else begin
-      if (row_load) begin
-        rd_row_r <= rd_row_r + 1'b1;
-      end
-      if (row_load) begin
-        row_valid_r <= 1'b1;
-      end else if (row_pop) begin
-        row_valid_r <= 1'b0;
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (row_load) begin
-      row_r <= lane_buf[rd_row_r[ROW_W-1:0]][head_r];
+      row_r <= lane_buf[walk.rd_row[ROW_W-1:0]][ctl.head];
     end
   end
 
@@ -490,24 +527,24 @@ module abx_acc
   entry_t [POST_LANES-1:0] beat_entries;
 
   assign row_padded = (BEATS * POST_LANES * ENTRY_W)'(row_r);
-  assign beat_entries = row_padded[int'(st_beat_r)*POST_LANES+:POST_LANES];
+  assign beat_entries = row_padded[int'(walk.st_beat)*POST_LANES+:POST_LANES];
 
   // Walk the writeback of the head slot
-  assign wb_last = wb_row_r + 1'b1 == pass_r[head_r].rows && wb_line_r == LINE_IDX_W'(ROW_LINES - 1);
+  assign wb_last = walk.wb_row + 1'b1 == pass[ctl.head].rows && walk.wb_line == LINE_IDX_W'(ROW_LINES - 1);
 
   always_comb begin
     parity_hit = '0;
     if (wb_take) begin
       for (int v = 0; v < LINE_VALS; v++) begin
-        if (entry_bad(row_r[int'(wb_line_r)*LINE_VALS+v])) begin
-          parity_hit[head_r] = 1'b1;
+        if (entry_bad(row_r[int'(walk.wb_line)*LINE_VALS+v])) begin
+          parity_hit[ctl.head] = 1'b1;
         end
       end
     end
     if (o_out_valid && i_out_ready) begin
       for (int v = 0; v < POST_LANES; v++) begin
         if (v < int'(o_out.count) && entry_bad(beat_entries[v])) begin
-          parity_hit[head_r] = 1'b1;
+          parity_hit[ctl.head] = 1'b1;
         end
       end
     end
@@ -515,32 +552,32 @@ module abx_acc
 
   // Stream the head slot to post, POST_LANES values of one row a beat
 
-  assign beat_col = (COL_IDX_W + 1)'(int'(st_beat_r) * POST_LANES);
-  assign cols_left = pass_r[head_r].cols - beat_col;
+  assign beat_col = (COL_IDX_W + 1)'(int'(walk.st_beat) * POST_LANES);
+  assign cols_left = pass[ctl.head].cols - beat_col;
   assign st_row_last = cols_left <= (COL_IDX_W + 1)'(POST_LANES);
-  assign st_last = st_row_last && st_row_r + 1'b1 == pass_r[head_r].rows;
-  assign o_out_valid = out_presented_r ||
-      (((state_r[head_r] == SL_STREAM && row_valid_r) || state_r[head_r] == SL_OPEN) &&
-       !slot_aborted[head_r]);
+  assign st_last = st_row_last && walk.st_row + 1'b1 == pass[ctl.head].rows;
+  assign o_out_valid = walk.out_presented ||
+      (((ctl.state[ctl.head] == SL_STREAM && walk.row_valid) || ctl.state[ctl.head] == SL_OPEN) &&
+       !slot_aborted[ctl.head]);
 
   always_comb begin
     o_out = '0;
-    o_out.ctx = pass_r[head_r].ctx;
-    o_out.is_fp = is_fp(pass_r[head_r].fmt);
-    o_out.m = pass_r[head_r].m0 + 16'(pass_r[head_r].tile_m) + 16'(st_row_r);
-    o_out.n0 = pass_r[head_r].n0 + 16'(pass_r[head_r].tile_n) + 16'(beat_col);
+    o_out.ctx = pass[ctl.head].ctx;
+    o_out.is_fp = is_fp(pass[ctl.head].fmt);
+    o_out.m = pass[ctl.head].m0 + 16'(pass[ctl.head].tile_m) + 16'(walk.st_row);
+    o_out.n0 = pass[ctl.head].n0 + 16'(pass[ctl.head].tile_n) + 16'(beat_col);
     o_out.count = st_row_last ? (POST_W + 1)'(cols_left) : (POST_W + 1)'(POST_LANES);
-    o_out.vec_half = pass_r[head_r].vec_half;
+    o_out.vec_half = pass[ctl.head].vec_half;
     o_out.row_last = st_row_last;
     o_out.tile_last = st_last;
-    o_out.job_last = st_last && pass_r[head_r].job_last;
+    o_out.job_last = st_last && pass[ctl.head].job_last;
     for (int v = 0; v < POST_LANES; v++) begin
       o_out.data[v] = beat_entries[v][31:0];
     end
 
     // A bad pass of the last K step sends one empty beat in its place, so post opens the
     // row block in pass order and the retried tile lands in the same staging slot
-    if (state_r[head_r] == SL_OPEN) begin
+    if (ctl.state[ctl.head] == SL_OPEN) begin
       o_out.count = '0;
       o_out.row_last = 1'b0;
       o_out.tile_last = 1'b0;
@@ -548,167 +585,203 @@ module abx_acc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_presented_r <= 1'b0;
+  // Step the writeback, stream and request walk of the head slot
+  always_comb begin
+    walk_nxt = walk;
+    walk_nxt.out_presented = o_out_valid && !i_out_ready;
+    walk_nxt.sp_presented = o_sp_valid && !i_sp_ready;
+    walk_nxt.sp_was_wb = sp_use_wb;
+
+    if (!head_out) begin
+      walk_nxt.rd_row = '0;
+      walk_nxt.row_valid = 1'b0;
     end else begin
-      out_presented_r <= o_out_valid && !i_out_ready;
+      if (row_load) begin
+        walk_nxt.rd_row = walk.rd_row + 1'b1;
+        walk_nxt.row_valid = 1'b1;
+      end else if (row_pop) begin
+        walk_nxt.row_valid = 1'b0;
+      end
+    end
+
+    if (ctl.state[ctl.head] != SL_WRITE) begin
+      walk_nxt.wb_row  = '0;
+      walk_nxt.wb_line = '0;
+    end else if (wb_take) begin
+      if (walk.wb_line == LINE_IDX_W'(ROW_LINES - 1)) begin
+        walk_nxt.wb_line = '0;
+        walk_nxt.wb_row  = walk.wb_row + 1'b1;
+      end else begin
+        walk_nxt.wb_line = walk.wb_line + 1'b1;
+      end
+    end
+
+    if (ctl.state[ctl.head] != SL_STREAM) begin
+      walk_nxt.st_row  = '0;
+      walk_nxt.st_beat = '0;
+    end else if (o_out_valid && i_out_ready) begin
+      if (st_row_last) begin
+        walk_nxt.st_beat = '0;
+        walk_nxt.st_row  = walk.st_row + 1'b1;
+      end else begin
+        walk_nxt.st_beat = walk.st_beat + 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_row_r  <= '0;
-      wb_line_r <= '0;
-      st_row_r  <= '0;
-      st_beat_r <= '0;
-    end else begin
-      if (state_r[head_r] != SL_WRITE) begin
-        wb_row_r  <= '0;
-        wb_line_r <= '0;
-      end else if (wb_take) begin
-        if (wb_line_r == LINE_IDX_W'(ROW_LINES - 1)) begin
-          wb_line_r <= '0;
-          wb_row_r  <= wb_row_r + 1'b1;
-        end else begin
-          wb_line_r <= wb_line_r + 1'b1;
-        end
-      end
-      if (state_r[head_r] != SL_STREAM) begin
-        st_row_r  <= '0;
-        st_beat_r <= '0;
-      end else if (o_out_valid && i_out_ready) begin
-        if (st_row_last) begin
-          st_beat_r <= '0;
-          st_row_r  <= st_row_r + 1'b1;
-        end else begin
-          st_beat_r <= st_beat_r + 1'b1;
-        end
-      end
-    end
-  end
+  abx_vote #(
+      .WIDTH($bits(walk_t))
+  ) u_walk (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (walk_nxt),
+      .o_q    (walk)
+  );
 
   // Step each slot through fold, settle, writeback or stream, and done
-  assign done_fire = state_r[head_r] == SL_DONE;
+  assign done_fire = ctl.state[ctl.head] == SL_DONE;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= '{default: SL_FREE};
-      settle_r <= '0;
-      arr_bad_r <= '0;
-      failed_r <= '0;
-      aborted_r <= '0;
-      skipped_r <= '0;
-      bad_r <= '0;
-      next_r <= '0;
-      head_r <= '0;
-    end else begin
-      if (accept) begin
-        next_r <= slot_after(next_r);
+  always_comb begin
+    ctl_nxt = ctl;
+    if (accept) begin
+      ctl_nxt.next = slot_after(ctl.next);
+    end
+    if (done_fire) begin
+      ctl_nxt.head = slot_after(ctl.head);
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_aborted[s]) begin
+        ctl_nxt.aborted[s] = 1'b1;
       end
-      if (done_fire) begin
-        head_r <= slot_after(head_r);
+      // A pass of an aborted job that the feeder dropped sends no drains. A report that
+      // names a live pass can only come from an upset and is ignored.
+      if (i_skip_valid && ctl.state[s] == SL_RUN && slot_aborted[s] &&
+          pass[s].id[PASS_SEQ_W-1:0] == i_skip_seq) begin
+        ctl_nxt.skipped[s] = 1'b1;
       end
-      for (int s = 0; s < SLOTS; s++) begin
-        if (slot_aborted[s]) begin
-          aborted_r[s] <= 1'b1;
-        end
-        // A pass of an aborted job that the feeder dropped sends no drains. A report that
-        // names a live pass can only come from an upset and is ignored.
-        if (i_skip_valid && state_r[s] == SL_RUN && slot_aborted[s] &&
-            pass_r[s].id[PASS_SEQ_W-1:0] == i_skip_seq) begin
-          skipped_r[s] <= 1'b1;
-        end
-        if (i_arr_err.valid && i_arr_err.pass_seq == pass_r[s].id[PASS_SEQ_W-1:0] &&
-            (state_r[s] == SL_RUN || state_r[s] == SL_SETTLE)) begin
-          arr_bad_r[s] <= 1'b1;
-        end
-        if (rsp_expect && rsp_slot == slot_idx_t'(s) && i_sp_rsp.poison) begin
-          failed_r[s] <= 1'b1;
-        end
-        unique case (state_r[s])
-          SL_FREE: begin
-            if (lane_pre_begin[s]) begin
-              failed_r[s] <= 1'b0;
-            end
-            if (lane_start[s]) begin
-              state_r[s] <= SL_RUN;
-              arr_bad_r[s] <= 1'b0;
-              failed_r[s] <= pre_ready_r && failed_r[s];
-              aborted_r[s] <= 1'b0;
-              skipped_r[s] <= 1'b0;
-              bad_r[s] <= 1'b0;
-            end
-          end
-          SL_RUN: begin
-            settle_r[s] <= SETTLE_W'(ERR_SETTLE);
-            if ((all_done_r[s] || skipped_r[s]) &&
-                !(pre_active_r && pre_slot_r == slot_idx_t'(s))) begin
-              state_r[s] <= SL_SETTLE;
-            end
-          end
-          SL_SETTLE: begin
-            settle_r[s] <= settle_r[s] - 1'b1;
-            if (settle_r[s] == '0) begin
-              state_r[s] <= SL_WAIT;
-              bad_r[s]   <= any_bad_r[s] || arr_bad_r[s];
-            end
-          end
-          SL_WAIT: begin
-            if (head_r == slot_idx_t'(s)) begin
-              if (slot_aborted[s] || failed_r[s]) begin
-                state_r[s] <= SL_DONE;
-              end else if (bad_r[s]) begin
-                state_r[s] <= (pass_r[s].last_k && !pass_r[s].retry) ? SL_OPEN : SL_DONE;
-              end else if (pass_r[s].last_k) begin
-                state_r[s] <= SL_STREAM;
-              end else begin
-                state_r[s] <= SL_WRITE;
-              end
-            end
-          end
-          SL_WRITE: begin
-            if ((wb_take && wb_last) || (slot_aborted[s] && !sp_presented_r)) begin
-              state_r[s] <= SL_DONE;
-            end
-          end
-          SL_STREAM: begin
-            if ((o_out_valid && i_out_ready && st_last) || (slot_aborted[s] && !out_presented_r)) begin
-              state_r[s] <= SL_DONE;
-            end
-          end
-          SL_OPEN: begin
-            if ((o_out_valid && i_out_ready) || (slot_aborted[s] && !out_presented_r)) begin
-              state_r[s] <= SL_DONE;
-            end
-          end
-          SL_DONE: begin
-            state_r[s] <= SL_FREE;
-          end
-          default: begin
-            state_r[s] <= SL_FREE;
-          end
-        endcase
+      if (i_arr_err.valid && i_arr_err.pass_seq == pass[s].id[PASS_SEQ_W-1:0] &&
+          (ctl.state[s] == SL_RUN || ctl.state[s] == SL_SETTLE)) begin
+        ctl_nxt.arr_bad[s] = 1'b1;
       end
+      if (rsp_expect && rsp_slot == slot_idx_t'(s) && i_sp_rsp.poison) begin
+        ctl_nxt.failed[s] = 1'b1;
+      end
+      unique case (ctl.state[s])
+        SL_FREE: begin
+          if (lane_pre_begin[s]) begin
+            ctl_nxt.failed[s] = 1'b0;
+          end
+          if (lane_start[s]) begin
+            ctl_nxt.state[s] = SL_RUN;
+            ctl_nxt.arr_bad[s] = 1'b0;
+            ctl_nxt.failed[s] = pre.ready && ctl.failed[s];
+            ctl_nxt.aborted[s] = 1'b0;
+            ctl_nxt.skipped[s] = 1'b0;
+            ctl_nxt.bad[s] = 1'b0;
+          end
+        end
+        SL_RUN: begin
+          ctl_nxt.settle[s] = SETTLE_W'(ERR_SETTLE);
+          if ((all_done[s] || ctl.skipped[s]) && !(pre.active && pre.slot == slot_idx_t'(s))) begin
+            ctl_nxt.state[s] = SL_SETTLE;
+          end
+        end
+        SL_SETTLE: begin
+          ctl_nxt.settle[s] = ctl.settle[s] - 1'b1;
+          if (ctl.settle[s] == '0) begin
+            ctl_nxt.state[s] = SL_WAIT;
+            ctl_nxt.bad[s]   = any_bad[s] || ctl.arr_bad[s];
+          end
+        end
+        SL_WAIT: begin
+          if (ctl.head == slot_idx_t'(s)) begin
+            if (slot_aborted[s] || ctl.failed[s]) begin
+              ctl_nxt.state[s] = SL_DONE;
+            end else if (ctl.bad[s]) begin
+              ctl_nxt.state[s] = (pass[s].last_k && !pass[s].retry) ? SL_OPEN : SL_DONE;
+            end else if (pass[s].last_k) begin
+              ctl_nxt.state[s] = SL_STREAM;
+            end else begin
+              ctl_nxt.state[s] = SL_WRITE;
+            end
+          end
+        end
+        SL_WRITE: begin
+          if ((wb_take && wb_last) || (slot_aborted[s] && !walk.sp_presented)) begin
+            ctl_nxt.state[s] = SL_DONE;
+          end
+        end
+        SL_STREAM: begin
+          if ((o_out_valid && i_out_ready && st_last) || (slot_aborted[s] && !walk.out_presented)) begin
+            ctl_nxt.state[s] = SL_DONE;
+          end
+        end
+        SL_OPEN: begin
+          if ((o_out_valid && i_out_ready) || (slot_aborted[s] && !walk.out_presented)) begin
+            ctl_nxt.state[s] = SL_DONE;
+          end
+        end
+        SL_DONE: begin
+          ctl_nxt.state[s] = SL_FREE;
+        end
+        default: begin
+          ctl_nxt.state[s] = SL_FREE;
+        end
+      endcase
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (lane_start[s] || lane_pre_begin[s]) begin
-        pass_r[s] <= i_pass;
-      end
-    end
+  abx_vote #(
+      .WIDTH($bits(ctl_t))
+  ) u_ctl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (ctl_nxt),
+      .o_q    (ctl)
+  );
+
+  // Keep each slot's pass, voted
+  slot_pass_t pass_in;
+
+  always_comb begin
+    pass_in.id = i_pass.id;
+    pass_in.ctx = i_pass.ctx;
+    pass_in.fmt = i_pass.fmt;
+    pass_in.tile_m = i_pass.tile_m;
+    pass_in.tile_n = i_pass.tile_n;
+    pass_in.k_len = i_pass.k_len;
+    pass_in.rows = i_pass.rows;
+    pass_in.cols = i_pass.cols;
+    pass_in.tile = i_pass.tile;
+    pass_in.last_k = i_pass.last_k;
+    pass_in.retry = i_pass.retry;
+    pass_in.m0 = i_pass.m0;
+    pass_in.n0 = i_pass.n0;
+    pass_in.vec_half = i_pass.vec_half;
+    pass_in.job_last = i_pass.job_last;
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_pass
+    assign pass_nxt[s] = (lane_start[s] || lane_pre_begin[s]) ? pass_in : pass[s];
+
+    abx_vote #(
+        .WIDTH($bits(slot_pass_t))
+    ) u_pass (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (pass_nxt[s]),
+        .o_q    (pass[s])
+    );
   end
 
   assign o_pass_done_valid = done_fire;
-  assign o_pass_done_id = pass_r[head_r].id;
-  assign o_pass_done_bad = bad_r[head_r];
+  assign o_pass_done_id = pass[ctl.head].id;
+  assign o_pass_done_bad = ctl.bad[ctl.head];
   // Pulse once for every pass found bad; two in one cycle take two pulses
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      cksum_hit[s] = state_r[s] == SL_SETTLE && settle_r[s] == '0 &&
-          (any_bad_r[s] || arr_bad_r[s]) && !slot_aborted[s];
+      cksum_hit[s] = ctl.state[s] == SL_SETTLE && ctl.settle[s] == '0 &&
+          (any_bad[s] || ctl.arr_bad[s]) && !slot_aborted[s];
     end
   end
 
@@ -746,7 +819,7 @@ module abx_acc
     end else begin
       o_err_valid <= err_want != '0;
       if (err_want != '0) begin
-        o_err.ctx <= pass_r[err_pick].ctx;
+        o_err.ctx <= pass[err_pick].ctx;
         o_err.code <= poison_hit[err_pick] ? ST_POISON : ST_CHECKSUM;
         o_err.detail <= poison_hit[err_pick] ? 8'd0 : CSUM_DETAIL_PARITY;
         o_err.addr <= '0;
@@ -765,15 +838,27 @@ module abx_acc
   always_comb begin
     o_ctx_idle = '1;
     for (int s = 0; s < SLOTS; s++) begin
-      if (state_r[s] != SL_FREE) begin
-        o_ctx_idle[pass_r[s].ctx] = 1'b0;
+      if (ctl.state[s] != SL_FREE) begin
+        o_ctx_idle[pass[s].ctx] = 1'b0;
       end
     end
   end
 
-  // Only poison and data of a response are used, and only lane 0 starts the column chain
+  // Only poison and data of a response are used, only lane 0 starts the column chain, and
+  // the operand fields of a pass are the feeder's
   logic unused;
-  assign unused = ^{i_sp_rsp_valid, i_sp_rsp.corrected, lane_col[ARRAY_ROWS-1:1]};
+  assign unused = ^{
+    i_sp_rsp_valid,
+    i_sp_rsp.corrected,
+    lane_col[ARRAY_ROWS-1:1],
+    i_pass.trans_a,
+    i_pass.trans_b,
+    i_pass.a_base,
+    i_pass.b_base,
+    i_pass.mx_a_base,
+    i_pass.mx_b_base,
+    i_pass.rb_last
+  };
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -792,8 +877,8 @@ module abx_acc
   else $error("abx_acc: MX record queue overflow");
 
   // A preloaded FP pass starts with every partial sum in its tile buffer
-  assert property (accept && pre_ready_r |-> !pre_active_r && pre_slot_r == next_r);
-  assert property (pre_ready_r |-> state_r[next_r] == SL_FREE);
+  assert property (accept && pre.ready |-> !pre.active && pre.slot == ctl.next);
+  assert property (pre.ready |-> ctl.state[ctl.next] == SL_FREE);
 
   // Passes finish in order, one at a time
   logic other_done;
@@ -802,10 +887,10 @@ module abx_acc
     other_done = 1'b0;
     all_free   = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_idx_t'(s) != head_r && state_r[s] == SL_DONE) begin
+      if (slot_idx_t'(s) != ctl.head && ctl.state[s] == SL_DONE) begin
         other_done = 1'b1;
       end
-      if (state_r[s] != SL_FREE) begin
+      if (ctl.state[s] != SL_FREE) begin
         all_free = 1'b0;
       end
     end
@@ -817,7 +902,7 @@ module abx_acc
   always_comb begin
     skip_hit = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (state_r[s] == SL_RUN && pass_r[s].id[PASS_SEQ_W-1:0] == i_skip_seq &&
+      if (ctl.state[s] == SL_RUN && pass[s].id[PASS_SEQ_W-1:0] == i_skip_seq &&
           slot_aborted[s]) begin
         skip_hit = 1'b1;
       end
@@ -826,12 +911,12 @@ module abx_acc
   a_skip_aborted :
   assert property (i_skip_valid |-> skip_hit)
   else $error("abx_acc: drop report for pass %0d, not an aborted one", i_skip_seq);
-  assert property (accept |-> state_r[next_r] == SL_FREE);
-  assert property (state_r[head_r] == SL_FREE |-> all_free);
+  assert property (accept |-> ctl.state[ctl.next] == SL_FREE);
+  assert property (ctl.state[ctl.head] == SL_FREE |-> all_free);
 
   // Writeback and stream take only a loaded row
-  assert property (wb_take |-> row_valid_r);
-  assert property (o_out_valid && state_r[head_r] == SL_STREAM |-> row_valid_r);
+  assert property (wb_take |-> walk.row_valid);
+  assert property (o_out_valid && ctl.state[ctl.head] == SL_STREAM |-> walk.row_valid);
 `endif
 
 endmodule

@@ -4,7 +4,8 @@ module abx_acc_cvt
   import abx_acc_fp_pkg::*;
 #(
     parameter int unsigned IN_W  = 42,
-    parameter int unsigned TAG_W = 1
+    parameter int unsigned TAG_W = 1,
+    parameter int unsigned CTL_W = 1
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
@@ -13,13 +14,23 @@ module abx_acc_cvt
     input  fp_exp_t             i_exponent,
     input  logic                i_nan,
     input  logic    [TAG_W-1:0] i_tag,
+    input  logic    [CTL_W-1:0] i_ctl,
     output logic                o_valid,
     output fp32_t               o_value,
-    output logic    [TAG_W-1:0] o_tag
+    output logic    [TAG_W-1:0] o_tag,
+    output logic    [CTL_W-1:0] o_ctl
 );
 
+  // Valid flags and control tags of the stages, voted, since a lost or stray value would
+  // leave its slot waiting for ever
+  logic                 s1_valid;
+  logic     [CTL_W-1:0] s1_ctl;
+  logic                 s2_valid;
+  logic     [CTL_W-1:0] s2_ctl;
+  logic                 s3_valid;
+  logic     [CTL_W-1:0] s3_ctl;
+
   // Stage 1: magnitude
-  logic                 s1_valid_r;
   logic     [TAG_W-1:0] s1_tag_r;
   logic                 s1_nan_r;
   logic                 s1_sign_r;
@@ -27,13 +38,11 @@ module abx_acc_cvt
   fp_exp_t              s1_exponent_r;
 
   // Stage 2: normalize
-  logic                 s2_valid_r;
   logic     [TAG_W-1:0] s2_tag_r;
   logic                 s2_nan_r;
   fp_norm_t             s2_norm_r;
 
   // Stage 3: round
-  logic                 s3_valid_r;
   logic     [TAG_W-1:0] s3_tag_r;
   fp32_t                s3_value_r;
 
@@ -48,13 +57,14 @@ module abx_acc_cvt
   assign sign = i_value[IN_W-1];
   assign magnitude = sign ? -i_value : i_value;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= i_valid;
-    end
-  end
+  abx_vote #(
+      .WIDTH(1 + CTL_W)
+  ) u_s1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({i_valid, i_valid ? i_ctl : s1_ctl}),
+      .o_q    ({s1_valid, s1_ctl})
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
@@ -75,16 +85,17 @@ module abx_acc_cvt
   assign top_exp = fp_exp_t'(MAG_W - 1 + 127) - fp_exp_t'(zeros) + s1_exponent_r;
   assign norm = fp_normalize(s1_sign_r, s1_magnitude_r, zeros, top_exp);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
-    end
-  end
+  abx_vote #(
+      .WIDTH(1 + CTL_W)
+  ) u_s2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({s1_valid, s1_valid ? s1_ctl : s2_ctl}),
+      .o_q    ({s2_valid, s2_ctl})
+  );
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
+    if (s1_valid) begin
       s2_tag_r  <= s1_tag_r;
       s2_nan_r  <= s1_nan_r;
       s2_norm_r <= norm;
@@ -92,16 +103,17 @@ module abx_acc_cvt
   end
 
   // Round once
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= s2_valid_r;
-    end
-  end
+  abx_vote #(
+      .WIDTH(1 + CTL_W)
+  ) u_s3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({s2_valid, s2_valid ? s2_ctl : s3_ctl}),
+      .o_q    ({s3_valid, s3_ctl})
+  );
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
+    if (s2_valid) begin
       s3_tag_r <= s2_tag_r;
       if (s2_nan_r) begin
         s3_value_r <= FP32_NAN;
@@ -113,9 +125,10 @@ module abx_acc_cvt
     end
   end
 
-  assign o_valid = s3_valid_r;
+  assign o_valid = s3_valid;
   assign o_value = s3_value_r;
   assign o_tag   = s3_tag_r;
+  assign o_ctl   = s3_ctl;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);

@@ -20,9 +20,12 @@ module abx_acc_fp_add
   localparam int unsigned SHIFT_CAP = 31;
   localparam int unsigned ALIGN_W = 27 + SHIFT_CAP;
 
+  // Valid flags and tags are voted, since a lost or stray sum would leave its slot waiting
+  // for ever
+
   // Stage 1: order the operands
-  logic                 s1_valid_r;
-  logic     [TAG_W-1:0] s1_tag_r;
+  logic                 s1_valid;
+  logic     [TAG_W-1:0] s1_tag;
   logic                 s1_special_r;
   fp32_t                s1_special_value_r;
   logic                 s1_sign_r;
@@ -33,8 +36,8 @@ module abx_acc_fp_add
   logic     [      4:0] s1_shift_r;
 
   // Stage 2: align and add
-  logic                 s2_valid_r;
-  logic     [TAG_W-1:0] s2_tag_r;
+  logic                 s2_valid;
+  logic     [TAG_W-1:0] s2_tag;
   logic                 s2_special_r;
   fp32_t                s2_special_value_r;
   logic                 s2_sign_r;
@@ -42,15 +45,15 @@ module abx_acc_fp_add
   logic     [SUM_W-1:0] s2_sum_r;
 
   // Stage 3: normalize
-  logic                 s3_valid_r;
-  logic     [TAG_W-1:0] s3_tag_r;
+  logic                 s3_valid;
+  logic     [TAG_W-1:0] s3_tag;
   logic                 s3_special_r;
   fp32_t                s3_special_value_r;
   fp_norm_t             s3_norm_r;
 
   // Stage 4: round
-  logic                 s4_valid_r;
-  logic     [TAG_W-1:0] s4_tag_r;
+  logic                 s4_valid;
+  logic     [TAG_W-1:0] s4_tag;
   fp32_t                s4_sum_r;
 
   // Order the operands by magnitude and catch NaN, infinity and zeros
@@ -84,17 +87,17 @@ module abx_acc_fp_add
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= i_valid;
-    end
-  end
+  abx_vote #(
+      .WIDTH(1 + TAG_W)
+  ) u_s1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({i_valid, i_valid ? i_tag : s1_tag}),
+      .o_q    ({s1_valid, s1_tag})
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      s1_tag_r <= i_tag;
       s1_special_r <= special;
       s1_special_value_r <= special_value;
       s1_sign_r <= larger[31];
@@ -116,17 +119,17 @@ module abx_acc_fp_add
   assign sum = s1_subtract_r ? {1'b0, s1_big_r, 3'b0} - {1'b0, aligned}
                              : {1'b0, s1_big_r, 3'b0} + {1'b0, aligned};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
-    end
-  end
+  abx_vote #(
+      .WIDTH(1 + TAG_W)
+  ) u_s2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({s1_valid, s1_valid ? s1_tag : s2_tag}),
+      .o_q    ({s2_valid, s2_tag})
+  );
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_tag_r <= s1_tag_r;
+    if (s1_valid) begin
       s2_special_r <= s1_special_r;
       s2_special_value_r <= s1_special_value_r;
       s2_sign_r <= s1_sign_r;
@@ -152,17 +155,17 @@ module abx_acc_fp_add
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= s2_valid_r;
-    end
-  end
+  abx_vote #(
+      .WIDTH(1 + TAG_W)
+  ) u_s3 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({s2_valid, s2_valid ? s2_tag : s3_tag}),
+      .o_q    ({s3_valid, s3_tag})
+  );
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      s3_tag_r <= s2_tag_r;
+    if (s2_valid) begin
       s3_special_r <= s2_special_r;
       s3_special_value_r <= s2_special_value_r;
       s3_norm_r <= norm;
@@ -170,24 +173,24 @@ module abx_acc_fp_add
   end
 
   // Round and pick the special result
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
-    end else begin
-      s4_valid_r <= s3_valid_r;
-    end
-  end
+  abx_vote #(
+      .WIDTH(1 + TAG_W)
+  ) u_s4 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({s3_valid, s3_valid ? s3_tag : s4_tag}),
+      .o_q    ({s4_valid, s4_tag})
+  );
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
-      s4_tag_r <= s3_tag_r;
+    if (s3_valid) begin
       s4_sum_r <= s3_special_r ? s3_special_value_r : fp_round(s3_norm_r);
     end
   end
 
-  assign o_valid = s4_valid_r;
+  assign o_valid = s4_valid;
   assign o_sum   = s4_sum_r;
-  assign o_tag   = s4_tag_r;
+  assign o_tag   = s4_tag;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -199,7 +202,7 @@ module abx_acc_fp_add
   assert property (!i_valid |-> ##FP_ADD_LAT !o_valid);
 
   // A finite sum never carries out of the top bit twice
-  assert property (s2_valid_r && !s2_special_r |-> !(s2_sum_r[SUM_W-1] && s2_exp_r == 8'd255));
+  assert property (s2_valid && !s2_special_r |-> !(s2_sum_r[SUM_W-1] && s2_exp_r == 8'd255));
 `endif
 
 endmodule

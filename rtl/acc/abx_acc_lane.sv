@@ -48,14 +48,14 @@ module abx_acc_lane
 
   // Tile buffers
   entry_t [             SLOTS-1:0][ARRAY_COLS-1:0] buf_r;
-  logic   [             SLOTS-1:0][ ROW_LINES-1:0] loaded_r;
+  logic   [             SLOTS-1:0][ ROW_LINES-1:0] loaded;
 
   // Per-slot progress
-  logic   [             SLOTS-1:0]                 arrived_r;
+  logic   [             SLOTS-1:0]                 arrived;
   logic   [             SLOTS-1:0]                 bad_r;
   logic   [             SLOTS-1:0][   BLOCK_W-1:0] blocks_r;
-  logic   [             SLOTS-1:0][  FLIGHT_W-1:0] flight_r;
-  logic   [             SLOTS-1:0][    PEND_W-1:0] sum_pend_r;
+  logic   [             SLOTS-1:0][  FLIGHT_W-1:0] flight;
+  logic   [             SLOTS-1:0][    PEND_W-1:0] sum_pend;
   logic   [             SLOTS-1:0][          31:0] pre_sum_r;
   logic   [             SLOTS-1:0][          31:0] chk_value_r;
   logic   [             SLOTS-1:0]                 verified_r;
@@ -69,8 +69,8 @@ module abx_acc_lane
   chk_t                                            chk_r;
   logic   [            SLOT_W-1:0]                 cur_r;
   logic   [         COL_IDX_W-1:0]                 col_r;
-  logic   [            SLOT_W-1:0]                 owner_r;
-  logic                                            owned_r;
+  logic   [            SLOT_W-1:0]                 block_owner;
+  logic                                            block_owned;
   logic   [        PASS_SEQ_W-1:0]                 block_seq_r;
   logic                                            block_last_r;
   logic   [             CHK_W-1:0]                 row_sum_r;
@@ -116,6 +116,7 @@ module abx_acc_lane
   logic [   BLOCK_W-1:0] blocks_next;
   logic                  pass_end;
   logic                  skip_pass;
+  logic                  claim;
   logic [     CHK_W-1:0] row_sum_next;
 
   // The first drain missing inside a block, which a cell with broken tags leaves out,
@@ -133,8 +134,8 @@ module abx_acc_lane
   always_comb begin
     logic [SLOT_W-1:0] candidate;
     logic [ SLOTS-1:0] earlier;
-    owner = owner_r;
-    owned = owned_r;
+    owner = block_owner;
+    owned = block_owned;
     switch_pass = 1'b0;
     passed_over = '0;
     candidate = cur_r;
@@ -143,7 +144,7 @@ module abx_acc_lane
       owner = cur_r;
       owned = 1'b0;
       for (int d = 0; d < SLOTS; d++) begin
-        if (!owned && i_slot[candidate].active && !arrived_r[candidate] &&
+        if (!owned && i_slot[candidate].active && !arrived[candidate] &&
             i_slot[candidate].seq == value_seq) begin
           owner = candidate;
           owned = 1'b1;
@@ -160,20 +161,24 @@ module abx_acc_lane
   assign blocks_next = blocks_r[owner] + 1'b1;
   assign pass_end = block_end && owned &&
       (blocks_next == i_slot[owner].blocks || (block_start ? drain_r.pass_last : block_last_r));
-  assign row_sum_next = (block_start ? '0 : row_sum_r) +
-      (drain_r.valid ? CHK_W'($signed(drain_r.data)) : '0);
+  assign row_sum_next = (block_start ? '0 : row_sum_r) + (drain_r.valid ? CHK_W'($signed(
+      drain_r.data
+  )) : '0);
+
+  // An integer block that no slot owns ends the current pass as a bad one, since its tags
+  // were upset on the way and no other block of that pass will come
+  assign claim = block_end && !owned && i_slot[owner].active && !i_slot[owner].is_fp &&
+      !i_slot[owner].skipped && !arrived[owner];
 
   // Step past a pass the feeder dropped, since no drain of it will come
   assign skip_pass = !block_start && i_slot[cur_r].active && i_slot[cur_r].skipped &&
-      !arrived_r[cur_r];
+      !arrived[cur_r];
 
   // Walk columns and blocks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_r <= '0;
       col_r <= '0;
-      owner_r <= '0;
-      owned_r <= 1'b0;
       block_seq_r <= '0;
       block_last_r <= 1'b0;
       row_sum_r <= '0;
@@ -181,9 +186,7 @@ module abx_acc_lane
       filled_r <= 1'b0;
     end else begin
       if (block_start) begin
-        owner_r <= owner;
-        owned_r <= owned;
-        block_seq_r <= drain_r.pass_seq;
+        block_seq_r  <= drain_r.pass_seq;
         block_last_r <= drain_r.pass_last;
         if (switch_pass) begin
           cur_r <= owner;
@@ -206,11 +209,22 @@ module abx_acc_lane
       if (skip_pass) begin
         cur_r <= slot_after(cur_r);
       end
-      if (pass_end) begin
+      if (pass_end || claim) begin
         cur_r <= slot_after(owner);
       end
     end
   end
+
+  // Keep the owner of the block under way, voted, since values of a block given to the wrong
+  // slot leave the right one waiting
+  abx_vote #(
+      .WIDTH(SLOT_W + 1)
+  ) u_owner (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({owner, owned}),
+      .o_q    ({block_owner, block_owned})
+  );
 
   // Flag broken blocks, stray blocks and tags that change inside a block
   logic tag_mismatch;
@@ -238,7 +252,7 @@ module abx_acc_lane
   assign block_seq_now = block_start ? drain_r.pass_seq : block_seq_r;
   assign block_last_now = block_start ? drain_r.pass_last : block_last_r;
 
-  assign sum_in_valid = block_end && owned;
+  assign sum_in_valid = block_end && (owned || claim);
   assign chk_in_valid = chk_r.valid;
   assign pair = (sum_hold_valid_r || sum_in_valid) && (chk_hold_valid_r || chk_in_valid);
   assign pair_sum = sum_hold_valid_r ? sum_hold_r : row_sum_next;
@@ -332,8 +346,9 @@ module abx_acc_lane
   assign cvt_in = drain_r.valid && owned;
 
   if (FP_ENABLE) begin : g_cvt
-    localparam int unsigned TAG_W = 1 + SLOT_W + COL_IDX_W + 32;
-    logic    [TAG_W-1:0] tag_out;
+    localparam int unsigned CTL_W = 1 + SLOT_W + COL_IDX_W;
+    logic    [     31:0] tag_out;
+    logic    [CTL_W-1:0] ctl_out;
     fp32_t               fp_value;
     fp_exp_t             exponent;
     logic                value_nan;
@@ -345,7 +360,8 @@ module abx_acc_lane
 
     abx_acc_cvt #(
         .IN_W (CELL_ACC_W),
-        .TAG_W(TAG_W)
+        .TAG_W(32),
+        .CTL_W(CTL_W)
     ) u_cvt (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
@@ -353,15 +369,17 @@ module abx_acc_lane
         .i_value   (drain_r.data),
         .i_exponent(exponent),
         .i_nan     (value_nan),
-        .i_tag     ({owner_fp, owner, col_r, drain_r.data[31:0]}),
+        .i_tag     (drain_r.data[31:0]),
+        .i_ctl     ({owner_fp, owner, col_r}),
         .o_valid   (cvt_valid),
         .o_value   (fp_value),
-        .o_tag     (tag_out)
+        .o_tag     (tag_out),
+        .o_ctl     (ctl_out)
     );
 
-    assign cvt_slot  = tag_out[32+COL_IDX_W+:SLOT_W];
-    assign cvt_col   = tag_out[32+:COL_IDX_W];
-    assign cvt_value = tag_out[TAG_W-1] ? fp_value : tag_out[31:0];
+    assign cvt_slot  = ctl_out[COL_IDX_W+:SLOT_W];
+    assign cvt_col   = ctl_out[COL_IDX_W-1:0];
+    assign cvt_value = ctl_out[CTL_W-1] ? fp_value : tag_out;
   end else begin : g_int
     // Integer-only builds carry no MX scales
     logic unused_scales;
@@ -412,7 +430,7 @@ module abx_acc_lane
     end
   end
 
-  assign stash_pop = stash_valid && loaded_r[head_slot][head_line] && !hazard;
+  assign stash_pop = stash_valid && loaded[head_slot][head_line] && !hazard;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -426,59 +444,95 @@ module abx_acc_lane
     end
   end
 
-  // Read the partial sum
-  logic                   fold_valid_r;
-  logic   [   SLOT_W-1:0] fold_slot_r;
-  logic   [COL_IDX_W-1:0] fold_col_r;
-  logic                   fold_fp_r;
-  entry_t                 fold_old_r;
-  logic   [         31:0] fold_value_r;
-  logic                   fold_parity_bad;
+  // Read the partial sum. The fold's valid flag, slot and column are voted, because a
+  // value added to the wrong column leaves the row sum that the check compares unchanged.
+  typedef struct packed {
+    logic                 valid;
+    logic                 fp;
+    logic [SLOT_W-1:0]    slot;
+    logic [COL_IDX_W-1:0] col;
+  } fold_ctl_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fold_valid_r <= 1'b0;
-    end else begin
-      fold_valid_r <= stash_pop;
+  fold_ctl_t        fold;
+  fold_ctl_t        fold_nxt;
+  entry_t           fold_old_r;
+  logic      [31:0] fold_value_r;
+  logic             fold_parity_bad;
+
+  always_comb begin
+    fold_nxt = fold;
+    fold_nxt.valid = stash_pop;
+    if (stash_pop) begin
+      fold_nxt.fp   = FP_ENABLE && i_slot[head_slot].is_fp;
+      fold_nxt.slot = head_slot;
+      fold_nxt.col  = head_col;
     end
   end
 
+  abx_vote #(
+      .WIDTH($bits(fold_ctl_t))
+  ) u_fold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (fold_nxt),
+      .o_q    (fold)
+  );
+
   always_ff @(posedge i_clk) begin
     if (stash_pop) begin
-      fold_slot_r <= head_slot;
-      fold_col_r <= head_col;
-      fold_fp_r <= FP_ENABLE && i_slot[head_slot].is_fp;
-      fold_old_r <= buf_r[head_slot][head_col];
+      fold_old_r   <= buf_r[head_slot][head_col];
       fold_value_r <= head_value;
     end
   end
 
-  assign fold_parity_bad = fold_valid_r && entry_bad(fold_old_r);
+  assign fold_parity_bad = fold.valid && entry_bad(fold_old_r);
 
   // Add: INT32 with wrap-around, or FP32 to nearest even
   localparam int unsigned FOLD_TAG_W = SLOT_W + COL_IDX_W;
-  logic                   int_valid;
-  logic  [FOLD_TAG_W-1:0] int_tag;
-  logic  [          31:0] int_sum;
-  logic                   fp_valid;
-  logic  [FOLD_TAG_W-1:0] fp_tag;
-  fp32_t                  fp_sum;
-  logic                   write_valid;
-  logic  [    SLOT_W-1:0] write_slot;
-  logic  [ COL_IDX_W-1:0] write_col;
-  logic  [          31:0] write_value;
+  logic                                   int_valid;
+  logic  [FOLD_TAG_W-1:0]                 int_tag;
+  logic  [          31:0]                 int_sum;
+  logic                                   fp_valid;
+  logic  [FOLD_TAG_W-1:0]                 fp_tag;
+  fp32_t                                  fp_sum;
+  logic                                   write_valid;
+  logic  [    SLOT_W-1:0]                 write_slot;
+  logic  [ COL_IDX_W-1:0]                 write_col;
+  logic  [          31:0]                 write_value;
 
-  abx_pipe #(
-      .WIDTH (FOLD_TAG_W + 32),
-      .STAGES(FOLD_LAT)
-  ) u_int_add (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(fold_valid_r && !fold_fp_r),
-      .i_data ({fold_slot_r, fold_col_r, fold_old_r[31:0] + fold_value_r}),
-      .o_valid(int_valid),
-      .o_data ({int_tag, int_sum})
-  );
+  // Delay the integer sum to the FP adder's latency; valid flags and tags are voted
+  logic  [    FOLD_LAT:0]                 int_stage_valid;
+  logic  [    FOLD_LAT:0][FOLD_TAG_W-1:0] int_stage_tag;
+  logic  [    FOLD_LAT:0][          31:0] int_stage_sum;
+
+  assign int_stage_valid[0] = fold.valid && !fold.fp;
+  assign int_stage_tag[0]   = {fold.slot, fold.col};
+  assign int_stage_sum[0]   = fold_old_r[31:0] + fold_value_r;
+
+  for (genvar i = 1; i <= FOLD_LAT; i++) begin : g_int_add
+    logic [31:0] sum_r;
+
+    abx_vote #(
+        .WIDTH(1 + FOLD_TAG_W)
+    ) u_ctl (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d({int_stage_valid[i-1], int_stage_valid[i-1] ? int_stage_tag[i-1] : int_stage_tag[i]}),
+        .o_q({int_stage_valid[i], int_stage_tag[i]})
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (int_stage_valid[i-1]) begin
+        sum_r <= int_stage_sum[i-1];
+      end
+    end
+
+    assign int_stage_sum[i] = sum_r;
+  end
+
+  assign int_valid = int_stage_valid[FOLD_LAT];
+  assign int_tag   = int_stage_tag[FOLD_LAT];
+  assign int_sum   = int_stage_sum[FOLD_LAT];
 
   if (FP_ENABLE) begin : g_fp_add
     abx_acc_fp_add #(
@@ -486,10 +540,10 @@ module abx_acc_lane
     ) u_fp_add (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(fold_valid_r && fold_fp_r),
+        .i_valid(fold.valid && fold.fp),
         .i_a    (fold_old_r[31:0]),
         .i_b    (fold_value_r),
-        .i_tag  ({fold_slot_r, fold_col_r}),
+        .i_tag  ({fold.slot, fold.col}),
         .o_valid(fp_valid),
         .o_sum  (fp_sum),
         .o_tag  (fp_tag)
@@ -521,30 +575,35 @@ module abx_acc_lane
   end
 
   // Check the new partial sums of an integer pass against the check value
-  logic                   verify_busy_r;
-  logic                   verify_read_r;
-  logic   [   SLOT_W-1:0] verify_slot_r;
-  logic   [COL_IDX_W-1:0] verify_col_r;
-  logic                   verify_entry_valid_r;
-  logic                   verify_entry_last_r;
-  entry_t                 verify_entry_r;
-  logic   [         31:0] verify_sum_r;
-  logic   [    SLOTS-1:0] fold_done;
-  logic   [    SLOTS-1:0] verify_want;
-  logic                   verify_start;
-  logic   [   SLOT_W-1:0] verify_pick;
-  logic                   verify_last;
-  logic                   verify_parity_bad;
-  logic                   verify_mismatch;
-  logic   [         31:0] verify_total;
+  typedef struct packed {
+    logic                 busy;
+    logic                 read;
+    logic [SLOT_W-1:0]    slot;
+    logic [COL_IDX_W-1:0] col;
+    logic                 entry_valid;
+    logic                 entry_last;
+  } verify_ctl_t;
+
+  verify_ctl_t              verify;
+  verify_ctl_t              verify_nxt;
+  entry_t                   verify_entry_r;
+  logic        [      31:0] verify_sum_r;
+  logic        [ SLOTS-1:0] fold_done;
+  logic        [ SLOTS-1:0] verify_want;
+  logic                     verify_start;
+  logic        [SLOT_W-1:0] verify_pick;
+  logic                     verify_last;
+  logic                     verify_parity_bad;
+  logic                     verify_mismatch;
+  logic        [      31:0] verify_total;
 
   always_comb begin
     verify_pick = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      fold_done[s] = i_slot[s].active && arrived_r[s] && flight_r[s] == '0 &&
+      fold_done[s] = i_slot[s].active && arrived[s] && flight[s] == '0 &&
           !(sum_hold_valid_r && sum_hold_owner_r == SLOT_W'(s));
       verify_want[s] = fold_done[s] && !i_slot[s].is_fp && !i_slot[s].skipped &&
-          !verified_r[s] && (&loaded_r[s]) && sum_pend_r[s] == '0;
+          !verified_r[s] && (&loaded[s]) && sum_pend[s] == '0;
       if (verify_want[s]) begin
         verify_pick = SLOT_W'(s);
       end
@@ -552,51 +611,58 @@ module abx_acc_lane
   end
 
   // Read one entry a cycle into a register, then sum it, so the buffer read stays off the adders
-  assign verify_start = !verify_busy_r && (verify_want != '0);
-  assign verify_last = verify_entry_valid_r && verify_entry_last_r;
-  assign verify_parity_bad = verify_entry_valid_r && entry_bad(verify_entry_r);
+  assign verify_start = !verify.busy && (verify_want != '0);
+  assign verify_last = verify.entry_valid && verify.entry_last;
+  assign verify_parity_bad = verify.entry_valid && entry_bad(verify_entry_r);
   assign verify_total = verify_sum_r + verify_entry_r[31:0];
   assign verify_mismatch = verify_last &&
-      verify_total != pre_sum_r[verify_slot_r] + chk_value_r[verify_slot_r];
+      verify_total != pre_sum_r[verify.slot] + chk_value_r[verify.slot];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      verify_busy_r <= 1'b0;
-      verify_read_r <= 1'b0;
-      verify_slot_r <= '0;
-      verify_col_r <= '0;
-      verify_entry_valid_r <= 1'b0;
-      verify_entry_last_r <= 1'b0;
-      verify_sum_r <= '0;
+  // The walk is voted, since a lost last entry would leave the slot waiting for ever
+  always_comb begin
+    verify_nxt = verify;
+    verify_nxt.entry_valid = verify.read;
+    verify_nxt.entry_last = verify.col == LAST_COL;
+    if (verify_start) begin
+      verify_nxt.busy = 1'b1;
+      verify_nxt.read = 1'b1;
+      verify_nxt.slot = verify_pick;
+      verify_nxt.col  = '0;
     end else begin
-      verify_entry_valid_r <= verify_read_r;
-      verify_entry_last_r  <= verify_col_r == LAST_COL;
-      if (verify_start) begin
-        verify_busy_r <= 1'b1;
-        verify_read_r <= 1'b1;
-        verify_slot_r <= verify_pick;
-        verify_col_r  <= '0;
-        verify_sum_r  <= '0;
-      end else begin
-        if (verify_read_r) begin
-          verify_col_r <= verify_col_r + 1'b1;
-          if (verify_col_r == LAST_COL) begin
-            verify_read_r <= 1'b0;
-          end
+      if (verify.read) begin
+        verify_nxt.col = verify.col + 1'b1;
+        if (verify.col == LAST_COL) begin
+          verify_nxt.read = 1'b0;
         end
-        if (verify_entry_valid_r) begin
-          verify_sum_r <= verify_total;
-        end
-        if (verify_last) begin
-          verify_busy_r <= 1'b0;
-        end
+      end
+      if (verify_last) begin
+        verify_nxt.busy = 1'b0;
       end
     end
   end
 
+  abx_vote #(
+      .WIDTH($bits(verify_ctl_t))
+  ) u_verify (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (verify_nxt),
+      .o_q    (verify)
+  );
+
   always_ff @(posedge i_clk) begin
-    if (verify_read_r) begin
-      verify_entry_r <= buf_r[verify_slot_r][verify_col_r];
+    if (!i_rst_n) begin
+      verify_sum_r <= '0;
+    end else if (verify_start) begin
+      verify_sum_r <= '0;
+    end else if (verify.entry_valid) begin
+      verify_sum_r <= verify_total;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (verify.read) begin
+      verify_entry_r <= buf_r[verify.slot][verify.col];
     end
   end
 
@@ -608,7 +674,7 @@ module abx_acc_lane
       bad_set[cur_r] = 1'b1;
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (switch_pass && passed_over[s] && !arrived_r[s]) begin
+      if (switch_pass && passed_over[s] && !arrived[s]) begin
         if (!i_slot[s].skipped) begin
           bad_set[s] = 1'b1;
         end
@@ -627,6 +693,10 @@ module abx_acc_lane
         bad_set[owner] = 1'b1;
       end
     end
+    if (claim) begin
+      arrived_set[owner] = 1'b1;
+      bad_set[owner] = 1'b1;
+    end
     if (sum_mismatch || sum_orphan) begin
       bad_set[sum_bad_slot] = 1'b1;
     end
@@ -637,81 +707,131 @@ module abx_acc_lane
       bad_set[owner] = 1'b1;
     end
     if (fold_parity_bad) begin
-      bad_set[fold_slot_r] = 1'b1;
+      bad_set[fold.slot] = 1'b1;
     end
     if (stash_overflow) begin
       bad_set[cvt_slot] = 1'b1;
     end
     if (verify_parity_bad || verify_mismatch) begin
-      bad_set[verify_slot_r] = 1'b1;
+      bad_set[verify.slot] = 1'b1;
     end
   end
 
-  // Update per-slot state; a start clears its slot
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      arrived_r <= '0;
-      bad_r <= '0;
-      blocks_r <= '0;
-      flight_r <= '0;
-      sum_pend_r <= '0;
-      pre_sum_r <= '0;
-      verified_r <= '0;
-      loaded_r <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (i_start[s] && i_start_keep) begin
-          // Partial sums preloaded ahead of the start stay in place
-          arrived_r[s] <= 1'b0;
-          bad_r[s] <= 1'b0;
-          blocks_r[s] <= '0;
-          flight_r[s] <= '0;
-          verified_r[s] <= 1'b0;
-          sum_pend_r[s] <= sum_pend_r[s] - PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
-          if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
-            pre_sum_r[s] <= pre_sum_r[s] + i_pre_sum;
-          end
-        end else if (i_start[s]) begin
-          arrived_r[s] <= 1'b0;
-          bad_r[s] <= 1'b0;
-          blocks_r[s] <= '0;
-          flight_r[s] <= '0;
-          sum_pend_r[s] <= '0;
-          pre_sum_r[s] <= '0;
-          verified_r[s] <= 1'b0;
-          loaded_r[s] <= i_start_loaded ? '1 : '0;
-        end else if (i_pre_begin[s]) begin
-          sum_pend_r[s] <= '0;
-          pre_sum_r[s]  <= '0;
-          loaded_r[s]   <= '0;
-        end else begin
-          if (arrived_set[s]) begin
-            arrived_r[s] <= 1'b1;
-          end
-          if (bad_set[s]) begin
-            bad_r[s] <= 1'b1;
-          end
-          if (block_end && owned && owner == SLOT_W'(s)) begin
-            blocks_r[s] <= blocks_next;
-          end
-          flight_r[s] <= flight_r[s] + FLIGHT_W'(flight_inc[s]) - FLIGHT_W'(flight_dec[s]);
-          sum_pend_r[s] <= sum_pend_r[s] +
-              PEND_W'(i_pre_valid && i_pre_slot == SLOT_W'(s)) -
-              PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
-          if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
-            pre_sum_r[s] <= pre_sum_r[s] + i_pre_sum;
-          end
-          if (verify_last && verify_slot_r == SLOT_W'(s)) begin
-            verified_r[s] <= 1'b1;
-          end
-          if (i_pre_valid && i_pre_slot == SLOT_W'(s)) begin
-            loaded_r[s][i_pre_line] <= 1'b1;
-          end
-          if (i_release_loads[s]) begin
-            loaded_r[s] <= '1;
-          end
+  // Update per-slot state; a start clears its slot. The arrival, in-flight and preload
+  // counts and the loaded lines are voted, because an upset there stops the slot for ever.
+  typedef struct packed {
+    logic [SLOTS-1:0]                arrived;
+    logic [SLOTS-1:0][FLIGHT_W-1:0]  flight;
+    logic [SLOTS-1:0][PEND_W-1:0]    sum_pend;
+    logic [SLOTS-1:0][ROW_LINES-1:0] loaded;
+  } slot_ctl_t;
+
+  slot_ctl_t                            slot_ctl;
+  slot_ctl_t                            slot_ctl_nxt;
+  logic      [SLOTS-1:0]                arrived_nxt;
+  logic      [SLOTS-1:0][ FLIGHT_W-1:0] flight_nxt;
+  logic      [SLOTS-1:0][   PEND_W-1:0] sum_pend_nxt;
+  logic      [SLOTS-1:0][ROW_LINES-1:0] loaded_nxt;
+  logic      [SLOTS-1:0]                bad_nxt;
+  logic      [SLOTS-1:0][  BLOCK_W-1:0] blocks_nxt;
+  logic      [SLOTS-1:0][         31:0] pre_sum_nxt;
+  logic      [SLOTS-1:0]                verified_nxt;
+
+  always_comb begin
+    arrived_nxt = arrived;
+    flight_nxt = flight;
+    sum_pend_nxt = sum_pend;
+    loaded_nxt = loaded;
+    bad_nxt = bad_r;
+    blocks_nxt = blocks_r;
+    pre_sum_nxt = pre_sum_r;
+    verified_nxt = verified_r;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (i_start[s] && i_start_keep) begin
+        // Partial sums preloaded ahead of the start stay in place
+        arrived_nxt[s] = 1'b0;
+        bad_nxt[s] = 1'b0;
+        blocks_nxt[s] = '0;
+        flight_nxt[s] = '0;
+        verified_nxt[s] = 1'b0;
+        sum_pend_nxt[s] = sum_pend[s] - PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
+        if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
+          pre_sum_nxt[s] = pre_sum_r[s] + i_pre_sum;
+        end
+      end else if (i_start[s]) begin
+        arrived_nxt[s] = 1'b0;
+        bad_nxt[s] = 1'b0;
+        blocks_nxt[s] = '0;
+        flight_nxt[s] = '0;
+        sum_pend_nxt[s] = '0;
+        pre_sum_nxt[s] = '0;
+        verified_nxt[s] = 1'b0;
+        loaded_nxt[s] = i_start_loaded ? '1 : '0;
+      end else if (i_pre_begin[s]) begin
+        sum_pend_nxt[s] = '0;
+        pre_sum_nxt[s]  = '0;
+        loaded_nxt[s]   = '0;
+      end else begin
+        if (arrived_set[s]) begin
+          arrived_nxt[s] = 1'b1;
+        end
+        if (bad_set[s]) begin
+          bad_nxt[s] = 1'b1;
+        end
+        if (block_end && owned && owner == SLOT_W'(s)) begin
+          blocks_nxt[s] = blocks_next;
+        end
+        flight_nxt[s] = flight[s] + FLIGHT_W'(flight_inc[s]) - FLIGHT_W'(flight_dec[s]);
+        sum_pend_nxt[s] = sum_pend[s] +
+            PEND_W'(i_pre_valid && i_pre_slot == SLOT_W'(s)) -
+            PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
+        if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
+          pre_sum_nxt[s] = pre_sum_r[s] + i_pre_sum;
+        end
+        if (verify_last && verify.slot == SLOT_W'(s)) begin
+          verified_nxt[s] = 1'b1;
+        end
+        if (i_pre_valid && i_pre_slot == SLOT_W'(s)) begin
+          loaded_nxt[s][i_pre_line] = 1'b1;
+        end
+        if (i_release_loads[s]) begin
+          loaded_nxt[s] = '1;
         end
       end
+    end
+  end
+
+  assign slot_ctl_nxt = '{
+          arrived: arrived_nxt,
+          flight: flight_nxt,
+          sum_pend: sum_pend_nxt,
+          loaded: loaded_nxt
+      };
+  assign arrived = slot_ctl.arrived;
+  assign flight = slot_ctl.flight;
+  assign sum_pend = slot_ctl.sum_pend;
+  assign loaded = slot_ctl.loaded;
+
+  abx_vote #(
+      .WIDTH($bits(slot_ctl_t))
+  ) u_slot_ctl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (slot_ctl_nxt),
+      .o_q    (slot_ctl)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_r <= '0;
+      blocks_r <= '0;
+      pre_sum_r <= '0;
+      verified_r <= '0;
+    end else begin
+      bad_r <= bad_nxt;
+      blocks_r <= blocks_nxt;
+      pre_sum_r <= pre_sum_nxt;
+      verified_r <= verified_nxt;
     end
   end
 
@@ -761,8 +881,8 @@ module abx_acc_lane
 
   // In-flight counts never wrap
   for (genvar s = 0; s < SLOTS; s++) begin : g_flight
-    assert property (flight_dec[s] && !flight_inc[s] |-> flight_r[s] != '0);
-    assert property (i_start[s] |-> flight_r[s] == '0);
+    assert property (flight_dec[s] && !flight_inc[s] |-> flight[s] != '0);
+    assert property (i_start[s] |-> flight[s] == '0);
   end
 
   // Drained values always find room in the stash

@@ -51,6 +51,25 @@ package abx_acc_pkg;
     logic [BLOCK_W-1:0]    blocks;
   } lane_slot_t;
 
+  // What a slot keeps of its pass
+  typedef struct packed {
+    logic [PASS_ID_W-1:0] id;
+    ctx_t                 ctx;
+    fmt_in_e              fmt;
+    logic [SUPER_M_W-1:0] tile_m;
+    logic [SUPER_N_W-1:0] tile_n;
+    logic [KSTEP_W-1:0]   k_len;
+    logic [ROW_W:0]       rows;
+    logic [COL_W:0]       cols;
+    logic [TILE_W-1:0]    tile;
+    logic                 last_k;
+    logic                 retry;
+    logic [15:0]          m0;
+    logic [15:0]          n0;
+    logic                 vec_half;
+    logic                 job_last;
+  } slot_pass_t;
+
   // Column scale travelling down the lanes beside the drains
   typedef struct packed {
     logic                 valid;

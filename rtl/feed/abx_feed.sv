@@ -299,7 +299,7 @@ module abx_feed
     end
   end
 
-  abx_feed_vote #(
+  abx_vote #(
       .WIDTH($bits(ptr_t))
   ) u_ptr (
       .i_clk  (i_clk),
@@ -465,7 +465,7 @@ module abx_feed
 
   assign skip_nxt = skip ? {1'b1, table_fixed[emit_idx].seq} : '0;
 
-  abx_feed_vote #(
+  abx_vote #(
       .WIDTH(PASS_SEQ_W + 1)
   ) u_skip (
       .i_clk  (i_clk),
@@ -511,7 +511,7 @@ module abx_feed
     end
   end
 
-  abx_feed_vote #(
+  abx_vote #(
       .WIDTH($bits(emit_t)),
       .RESET(EMIT_RESET)
   ) u_emit (

@@ -63,7 +63,7 @@ module abx_feed_fifo #(
     end
   end
 
-  abx_feed_vote #(
+  abx_vote #(
       .WIDTH($bits(ctl_t))
   ) u_ctl (
       .i_clk  (i_clk),

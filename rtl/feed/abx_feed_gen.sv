@@ -148,7 +148,7 @@ module abx_feed_gen
     end
   end
 
-  abx_feed_vote #(
+  abx_vote #(
       .WIDTH($bits(walk_t))
   ) u_walk (
       .i_clk  (i_clk),

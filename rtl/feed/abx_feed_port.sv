@@ -107,7 +107,7 @@ module abx_feed_port
     ctl_nxt.pipe_valid = {ctl.pipe_valid[SPAD_RD_LAT-2:0], issue};
   end
 
-  abx_feed_vote #(
+  abx_vote #(
       .WIDTH($bits(ctl_t))
   ) u_ctl (
       .i_clk  (i_clk),

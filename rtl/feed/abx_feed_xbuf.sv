@@ -228,7 +228,7 @@ module abx_feed_xbuf
     end
   end
 
-  abx_feed_vote #(
+  abx_vote #(
       .WIDTH($bits(fill_t))
   ) u_fill (
       .i_clk  (i_clk),
@@ -301,7 +301,7 @@ module abx_feed_xbuf
       end
     end
 
-    abx_feed_vote #(
+    abx_vote #(
         .WIDTH($bits(fill_t))
     ) u_scale (
         .i_clk  (i_clk),

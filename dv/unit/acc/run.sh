@@ -25,6 +25,7 @@ sources=(
   "$root/rtl/lib/abx_pipe.sv"
   "$root/rtl/acc/abx_acc_fp_pkg.sv"
   "$root/rtl/acc/abx_acc_pkg.sv"
+  "$root/rtl/lib/abx_vote.sv"
   "$root/rtl/acc/abx_acc_fp_add.sv"
   "$root/rtl/acc/abx_acc_cvt.sv"
   "$root/rtl/acc/abx_acc_lane.sv"
@@ -44,10 +45,12 @@ for config in ${CONFIGS:-small edge server}; do
   dir=$build/$config
   mkdir -p "$dir"
   echo "Building tb_acc ($config)"
+  # Build without C++ optimization unless asked, because the test program becomes one
+  # coroutine of about 200,000 lines that gcc takes over an hour to optimize
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
-      -CFLAGS "${ABX_UNIT_CFLAGS:--O1} -I$root/dv/model" -I"$here" --top-module tb_acc -Mdir "$dir/obj" -o sim \
+      -CFLAGS "${ABX_UNIT_CFLAGS:--O0} -I$root/dv/model" -I"$here" --top-module tb_acc -Mdir "$dir/obj" -o sim \
       "${sources[@]}" "${csources[@]}" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "FAIL tb_acc ($config) does not build"
@@ -56,10 +59,11 @@ for config in ${CONFIGS:-small edge server}; do
   fi
 
   echo "Running tb_acc ($config), seed $seed"
-  timeout 1200 "$dir/obj/sim" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 \
+  # shellcheck disable=SC2086
+  timeout 1200 "$dir/obj/sim" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 ${ABX_UNIT_PLUSARGS:-} \
       ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/acc_$config.dat"} > "$dir/run.log" 2>&1
   status=$?
-  sed "s/^\(PASS\|FAIL\) /\1 $config /" "$dir/run.log" | grep -v '^ERROR' | head -n 60
+  sed "s/^\(PASS\|FAIL\) /\1 $config /" "$dir/run.log" | grep -v '^ERROR' | head -n 200
   grep -m 20 '^ERROR\|%Error\|Assertion' "$dir/run.log"
   passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))
   failed=$((failed + $(grep -c '^FAIL ' "$dir/run.log")))

@@ -59,9 +59,11 @@ module tb_acc;
         .i_exponent(cvt_exponent),
         .i_nan     (1'b0),
         .i_tag     (1'b0),
+        .i_ctl     (1'b0),
         .o_valid   (cvt_out_valid),
         .o_value   (cvt_out),
-        .o_tag     ()
+        .o_tag     (),
+        .o_ctl     ()
     );
   end else begin : g_no_cvt
     assign cvt_out_valid = 1'b0;
@@ -178,7 +180,8 @@ module tb_acc;
     FAULT_POISON,
     FAULT_WRITEBACK,
     FAULT_GAP,
-    FAULT_NO_CHECK
+    FAULT_NO_CHECK,
+    FAULT_TAG
   } fault_e;
 
   // One pass as the testbench's sequencer and array see it
@@ -280,6 +283,8 @@ module tb_acc;
   int          feed_ready_pct = 80;
   int          chk_delay = 2;
   int unsigned array_free = 0;
+  int unsigned array_busy = 0;
+  int unsigned array_idle = 0;
 
   always @(posedge i_clk) begin
     int t;
@@ -325,6 +330,10 @@ module tb_acc;
     if (start < array_free) begin
       start = array_free;
     end
+    if (array_free != 0) begin
+      array_idle += start - array_free;
+    end
+    array_busy += p.is_fp ? 32 * p.blocks : p.length;
     for (int b = 0; b < p.blocks; b++) begin
       int unsigned block_end;
       mx_blk_t mx;
@@ -359,6 +368,10 @@ module tb_acc;
           d.pass_last = b == p.blocks - 1;
           d.pass_seq = PASS_SEQ_W'(seq);
           d.data = CELL_ACC_W'(v);
+          // An upset pass number on the drain that opens a row's block
+          if (p.fault == FAULT_TAG && r == p.fault_row && c == 0 && b == p.blocks - 1) begin
+            d.pass_seq = d.pass_seq ^ PASS_SEQ_W'(1 << (p.fault_col % PASS_SEQ_W));
+          end
           // A cell with broken tags leaves its drain out
           if (!(p.fault == FAULT_GAP && r == p.fault_row && c == p.fault_col && b == p.blocks - 1)) begin
             drain_at[block_end+DRAIN_DELAY+r+c][r] = d;
@@ -524,7 +537,7 @@ module tb_acc;
         pass_rec p;
         p = issue_q.pop_front();
         p.accepted = 1'b1;
-        p.slot = int'(u_dut.next_r);
+        p.slot = int'(u_dut.ctl.next);
         // The feeder sends nothing of a pass it drops
         if (!p.dropped) begin
           schedule(p);
@@ -568,7 +581,7 @@ module tb_acc;
     tile_busy[int'(p.pass.tile)] = 1'b1;
     expect_after(p);
     p.expect_bad = p.fault inside {FAULT_DRAIN, FAULT_CHECK, FAULT_ARRAY, FAULT_TILE_PARITY,
-                                   FAULT_FOLD, FAULT_GAP, FAULT_NO_CHECK};
+                                   FAULT_FOLD, FAULT_GAP, FAULT_NO_CHECK, FAULT_TAG};
     inflight[int'(p.pass.id)] = p;
     issue_q.push_back(p);
     if (p.fault inside {FAULT_TILE_PARITY, FAULT_FOLD, FAULT_WRITEBACK}) begin
@@ -755,7 +768,7 @@ module tb_acc;
     case (p.fault)
       FAULT_TILE_PARITY: begin
         // Break the parity of the last entry of line 0 once lane 0 starts folding
-        while (!(u_dut.g_lane[0].u_lane.fold_valid_r && u_dut.g_lane[0].u_lane.fold_slot_r == slot) &&
+        while (!(u_dut.g_lane[0].u_lane.fold.valid && u_dut.g_lane[0].u_lane.fold.slot == slot) &&
                cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end
@@ -764,7 +777,7 @@ module tb_acc;
       end
       FAULT_FOLD: begin
         // Change a folded sum with its parity, so only the check after the fold sees it
-        while (!(u_dut.g_lane[0].u_lane.verify_busy_r && u_dut.g_lane[0].u_lane.verify_slot_r == slot) &&
+        while (!(u_dut.g_lane[0].u_lane.verify.busy && u_dut.g_lane[0].u_lane.verify.slot == slot) &&
                cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end
@@ -774,7 +787,7 @@ module tb_acc;
       end
       default: begin
         // Break a parity bit while the tile is written back or streamed
-        while (!(u_dut.state_r[slot] inside {u_dut.SL_WRITE, u_dut.SL_STREAM}) &&
+        while (!(u_dut.ctl.state[slot] inside {u_dut.SL_WRITE, u_dut.SL_STREAM}) &&
                cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end
@@ -964,8 +977,13 @@ module tb_acc;
 
   `include "tb_acc_tests.svh"
 
+  // Stop a run that hangs. A mutant row may scale the limit down (+limit_scale),
+  // because the unmutated run ends at one hundredth of the default.
   initial begin
-    #(64'(TIMEOUT) * 400);
+    longint unsigned scale;
+    scale = 400;
+    void'($value$plusargs("limit_scale=%d", scale));
+    #(64'(TIMEOUT) * scale);
     $display("FAIL tb_acc timed out");
     $finish;
   end

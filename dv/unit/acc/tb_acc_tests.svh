@@ -26,16 +26,22 @@ task automatic run_format(string name, fmt_in_e fmt, int jobs, int max_steps, bi
 endtask
 
 // A fault the unit must turn into a bad pass, recovered by one retry
-task automatic run_fault(string name, fmt_in_e fmt, fault_e fault);
+task automatic run_fault(string name, fmt_in_e fmt, fault_e fault, bit single = 1'b0);
   int bad_before;
   int bad_passes_before;
   int pulses_before;
   bad_before = done_bad + outcome_bad + data_bad + beat_bad;
   bad_passes_before = bad_passes;
   pulses_before = cksum_pulses;
-  run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M), $urandom_range(
-          1, TILES_N), $urandom_range(1, ARRAY_ROWS), $urandom_range(1, ARRAY_COLS), 2,
-          $urandom_range(1, K_STEP), fault, 1);
+  if (single) begin
+    // The job's only pass, so no later pass can push it along
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, 1, 1, $urandom_range(1, ARRAY_ROWS),
+            $urandom_range(1, ARRAY_COLS), 1, $urandom_range(1, K_STEP), fault, 0);
+  end else begin
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M),
+            $urandom_range(1, TILES_N), $urandom_range(1, ARRAY_ROWS), $urandom_range(
+            1, ARRAY_COLS), 2, $urandom_range(1, K_STEP), fault, 1);
+  end
   drain_passes(name);
   repeat (4) @(posedge i_clk);
   if (bad_passes != bad_passes_before + 1 || cksum_pulses != pulses_before + 1) begin
@@ -172,7 +178,7 @@ task automatic run_false_skip(string name, fmt_in_e fmt);
   // The simulator turns off every assertion whatever scope $assertoff names, so the
   // window is kept to that cycle.
   @(negedge i_clk);
-  if (u_dut.state_r[live.slot] != u_dut.SL_RUN) begin
+  if (u_dut.ctl.state[live.slot] != u_dut.SL_RUN) begin
     outcome_bad++;
     $display("ERROR %s: pass %0d is not waiting for drains", name, live.pass.id);
   end
@@ -184,6 +190,173 @@ task automatic run_false_skip(string name, fmt_in_e fmt);
   i_skip_valid = 1'b0;
   $asserton(0, tb_acc.u_dut.a_skip_aborted);
   drain_passes(name);
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// Upset one copy of a voted register the first time it takes a new value during a job, then
+// check that the copies agree again one cycle later and that the job ends exact, with no bad
+// pass, mismatch pulse or error report
+`define ACC_VOTE_UPSET(PATH) \
+  begin \
+    int width; \
+    int copy; \
+    int bit_index; \
+    logic [$bits(PATH.copy_r[0])-1:0] previous; \
+    width = $bits(PATH.copy_r[0]); \
+    previous = PATH.copy_r[0]; \
+    while (PATH.copy_r[0] == previous && cycle - start < TIMEOUT) @(negedge i_clk); \
+    copy = $urandom_range(0, 2); \
+    bit_index = $urandom_range(0, width - 1); \
+    live = PATH.copy_r[0] != previous; \
+    PATH.copy_r[copy][bit_index] = !PATH.copy_r[copy][bit_index]; \
+    where = $sformatf("copy %0d bit %0d of %0d at cycle %0d", copy, bit_index, width, cycle); \
+    @(negedge i_clk); \
+    agree = PATH.copy_r[0] == PATH.copy_r[1] && PATH.copy_r[1] == PATH.copy_r[2]; \
+  end
+
+typedef enum int {
+  VOTE_SLOT_CTL,
+  VOTE_PASS_0,
+  VOTE_PASS_1,
+  VOTE_PASS_2,
+  VOTE_WALK,
+  VOTE_PRELOAD,
+  VOTE_PRELOAD_SUM,
+  VOTE_LANE_STATUS,
+  VOTE_FOLD,
+  VOTE_LANE_SLOTS,
+  VOTE_OWNER,
+  VOTE_VERIFY,
+  VOTE_INT_ADD,
+  VOTE_RSP_TRACK,
+  VOTE_CVT_1,
+  VOTE_CVT_2,
+  VOTE_CVT_3,
+  VOTE_FP_ADD_1,
+  VOTE_FP_ADD_4
+} vote_target_e;
+
+task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
+  int    bad_before;
+  int    bad_passes_before;
+  int    pulses_before;
+  int    errs_before;
+  int    start;
+  bit    live;
+  bit    agree;
+  string where;
+  string name;
+  ctx_t  ctx;
+  name = $sformatf("upset in one copy of %s, %s", target.name(), fmt.name());
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  bad_passes_before = bad_passes;
+  pulses_before = cksum_pulses;
+  errs_before = err_log.size();
+  ctx = ctx_t'($urandom_range(0, NUM_CTX - 1));
+  live = 1'b0;
+  agree = 1'b0;
+  where = "";
+  fork
+    run_job(ctx, fmt, TILES_M, TILES_N, ARRAY_ROWS, ARRAY_COLS, 3, K_STEP, FAULT_NONE, 0);
+  join_none
+  @(negedge i_clk);
+  start = cycle;
+  case (target)
+    VOTE_SLOT_CTL: `ACC_VOTE_UPSET(u_dut.u_ctl)
+    VOTE_PASS_0: `ACC_VOTE_UPSET(u_dut.g_pass[0].u_pass)
+    VOTE_PASS_1: `ACC_VOTE_UPSET(u_dut.g_pass[1].u_pass)
+    VOTE_PASS_2: `ACC_VOTE_UPSET(u_dut.g_pass[2].u_pass)
+    VOTE_WALK: `ACC_VOTE_UPSET(u_dut.u_walk)
+    VOTE_PRELOAD: `ACC_VOTE_UPSET(u_dut.u_pre)
+    VOTE_PRELOAD_SUM: `ACC_VOTE_UPSET(u_dut.u_sum_ctl)
+    VOTE_LANE_STATUS: `ACC_VOTE_UPSET(u_dut.u_lane_status)
+    VOTE_FOLD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_fold)
+    VOTE_LANE_SLOTS: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_slot_ctl)
+    VOTE_OWNER: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_owner)
+    VOTE_VERIFY: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_verify)
+    VOTE_INT_ADD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_int_add[1].u_ctl)
+    VOTE_RSP_TRACK: `ACC_VOTE_UPSET(u_dut.g_rsp_track[1].u_stage)
+`ifndef ABX_BUILD_EDGE
+    VOTE_CVT_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s1)
+    VOTE_CVT_2: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s2)
+    VOTE_CVT_3: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s3)
+    VOTE_FP_ADD_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_fp_add.u_fp_add.u_s1)
+    VOTE_FP_ADD_4: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_fp_add.u_fp_add.u_s4)
+`endif
+    default: begin
+      where = "a target this build does not have";
+    end
+  endcase
+  wait fork;
+  drain_passes(name);
+  repeat (4) @(posedge i_clk);
+  $display("%s: %s", name, where);
+  if (!live) begin
+    outcome_bad++;
+    $display("ERROR %s: the register took no new value during the job", name);
+  end
+  if (!agree) begin
+    outcome_bad++;
+    $display("ERROR %s: the copies still disagree one cycle after the upset", name);
+  end
+  if (bad_passes != bad_passes_before || cksum_pulses != pulses_before ||
+      err_log.size() != errs_before) begin
+    outcome_bad++;
+    $display("ERROR %s: %0d bad passes, %0d mismatch pulses and %0d error reports, expected none",
+             name, bad_passes - bad_passes_before, cksum_pulses - pulses_before,
+             err_log.size() - errs_before);
+  end
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// Short passes back to back with every port ready: count the cycles in which a pass
+// waits for a free slot, and the array's idle cycles between passes. The array model starts
+// a pass 8 to 16 cycles after the accept, which stands in for the feeder's lead.
+task automatic run_slot_rate(string name, fmt_in_e fmt, int k_steps, int k_last);
+  int bad_before;
+  int waits;
+  int refusals;
+  int passes;
+  bit stop;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  sp_ready_pct = 100;
+  out_ready_pct = 100;
+  feed_ready_pct = 100;
+  waits = 0;
+  refusals = 0;
+  passes = 0;
+  stop = 1'b0;
+  array_free = 0;
+  array_busy = 0;
+  array_idle = 0;
+  fork
+    begin
+      run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS,
+              ARRAY_COLS, k_steps, k_last, FAULT_NONE, 0);
+      drain_passes(name);
+      stop = 1'b1;
+    end
+    while (!stop) begin
+      @(posedge i_clk);
+      if (i_pass_valid && !o_pass_ready) begin
+        if (u_dut.ctl.state[u_dut.ctl.next] != u_dut.SL_FREE) begin
+          waits++;
+        end else begin
+          refusals++;
+        end
+      end
+      if (i_pass_valid && o_pass_ready && i_feed_ready) begin
+        passes++;
+      end
+    end
+  join
+  $display(
+      "%s: %0d passes, %0d cycles waiting for a free slot and %0d for a preload, array busy %0d and idle %0d cycles between passes (%0.1f %%)",
+      name, passes, waits, refusals, array_busy, array_idle,
+      100.0 * array_idle / (array_busy + array_idle));
+  sp_ready_pct = 95;
+  out_ready_pct = 80;
+  feed_ready_pct = 80;
   report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
 endtask
 
@@ -243,6 +416,9 @@ task automatic run_tests();
   run_fault("drain left out, integer", FMT_INT8, FAULT_GAP);
   run_fault("drain left out, integer", FMT_INT4, FAULT_GAP);
   run_fault("check value left out, integer", FMT_INT8, FAULT_NO_CHECK);
+  run_fault("pass number upset on a block's first drain, integer", FMT_INT8, FAULT_TAG);
+  run_fault("pass number upset on the only pass's first drain", FMT_INT8, FAULT_TAG, 1'b1);
+  run_fault("pass number upset on the only pass's first drain", FMT_INT4, FAULT_TAG, 1'b1);
   if (FP_ENABLE) begin
     run_fault("drain left out, FP", fp_fmts[$urandom_range(0, 1)], FAULT_GAP);
     run_fault("check value left out, FP", fp_fmts[$urandom_range(0, 1)], FAULT_NO_CHECK);
@@ -275,6 +451,27 @@ task automatic run_tests();
   run_false_skip("drop report for a live pass, integer", FMT_INT8);
   if (FP_ENABLE) begin
     run_false_skip("drop report for a live pass, FP", FMT_E4M3);
+  end
+
+  // Upsets in voted registers are outvoted and leave every pass exact
+  for (int t = VOTE_SLOT_CTL; t <= VOTE_RSP_TRACK; t++) begin
+    run_vote_upset(vote_target_e'(t), (t % 2 == 0) ? FMT_INT8 : FMT_INT4);
+  end
+  if (FP_ENABLE) begin
+    for (int t = VOTE_CVT_1; t <= VOTE_CVT_3; t++) begin
+      run_vote_upset(vote_target_e'(t), FMT_INT8);
+    end
+    run_vote_upset(VOTE_FP_ADD_1, FMT_E4M3);
+    run_vote_upset(VOTE_FP_ADD_4, FMT_MXFP4);
+  end
+
+  // Slot use of short integer passes, K 128 or the K step if shorter
+  begin
+    int k_short;
+    k_short = (K_STEP < 128) ? K_STEP : 128;
+    run_slot_rate($sformatf("int4 passes of K %0d, one K step", k_short), FMT_INT4, 1, k_short);
+    run_slot_rate($sformatf("int4 passes of K %0d after a K step", k_short), FMT_INT4, 2, k_short);
+    run_slot_rate($sformatf("int8 passes of K %0d after a K step", k_short), FMT_INT8, 2, k_short);
   end
 
   report("scratchpad accesses stay in the partial-sum region", stray_sp);

@@ -26,7 +26,7 @@ for build in $BUILDS; do
       rtl/array/abx_array_drain.sv rtl/array/abx_array.sv \
       rtl/feed/abx_feed_pkg.sv rtl/feed/abx_feed_port.sv rtl/feed/abx_feed_gen.sv \
       rtl/feed/abx_feed_xbuf.sv rtl/feed/abx_feed_bsum.sv rtl/feed/abx_feed_skew.sv \
-      rtl/feed/abx_feed_vote.sv rtl/feed/abx_feed_fifo.sv rtl/feed/abx_feed_ecc_enc.sv \
+      rtl/lib/abx_vote.sv rtl/feed/abx_feed_fifo.sv rtl/feed/abx_feed_ecc_enc.sv \
       rtl/feed/abx_feed_ecc_dec.sv \
       rtl/feed/abx_feed.sv dv/unit/feed/tb_feed.sv > "$out/build.log" 2>&1; then
     tail -20 "$out/build.log"

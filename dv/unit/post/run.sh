@@ -23,6 +23,7 @@ sources=(
   "$root/rtl/pkg/abx_pkg.sv"
   "$root/rtl/lib/abx_fifo.sv"
   "$root/rtl/lib/abx_pipe.sv"
+  "$root/rtl/lib/abx_vote.sv"
   "$root/rtl/acc/abx_acc_fp_pkg.sv"
   "$root/rtl/acc/abx_acc_fp_add.sv"
   "$root/rtl/post/abx_post_fp_mul.sv"

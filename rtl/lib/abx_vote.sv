@@ -1,6 +1,6 @@
-// Triplicated control register
+// Triplicated register
 
-module abx_feed_vote #(
+module abx_vote #(
     parameter int unsigned WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET = '0
 ) (
@@ -10,9 +10,8 @@ module abx_feed_vote #(
     output logic [WIDTH-1:0] o_q
 );
 
-  // Three copies are written every cycle, so a single upset is outvoted at
-  // once and overwritten on the next edge. The keep attribute stops
-  // synthesis from merging the copies.
+  // Every copy takes the next value each cycle, so an upset in one copy is outvoted at once
+  // and written over at the next edge. The keep attribute stops synthesis from merging them.
   (* keep *) logic [2:0][WIDTH-1:0] copy_r;
 
   always_ff @(posedge i_clk) begin
