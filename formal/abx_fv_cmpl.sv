@@ -160,6 +160,21 @@ module abx_fv_cmpl
     end
   end
 
+  // Environment: the queues are enabled, and the engine is used, only once
+  // abx_cmpl has registered the configuration
+  logic [1:0] settle_r;
+  logic settled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (!settled) begin
+      settle_r <= settle_r + 2'd1;
+    end
+  end
+
+  assign settled = settle_r == 2'd3;
+
   // Environment: accept records within the job limit into free contexts
   logic acc_fire;
   logic fin_fire;
@@ -167,7 +182,7 @@ module abx_fv_cmpl
   logic [REC_W-1:0] fin_rec;
   logic [15:0] fin_seq;
 
-  assign acc_fire = (&ch.acc_go) && unret[ch.acc_qid] < 16'(limit[ch.acc_qid]) &&
+  assign acc_fire = settled && (&ch.acc_go) && unret[ch.acc_qid] < 16'(limit[ch.acc_qid]) &&
       !ctx_held_r[ch.acc_ctx] && !clear_arm_r[ch.acc_qid]
 `ifdef ABX_FV_ONE_QUEUE
       && ch.acc_qid == '0 && ch.nn_qid == '0
@@ -483,7 +498,7 @@ module abx_fv_cmpl
         nn_acc_r[nn_q_r] <= 1'b1;
         nn_val_r[nn_q_r] <= nn_s_r;
       end
-      if (!nn_v_r && (&ch.nn_go) && !clear_arm_r[ch.nn_qid]
+      if (settled && !nn_v_r && (&ch.nn_go) && !clear_arm_r[ch.nn_qid]
 `ifdef ABX_FV_ONE_QUEUE
           && ch.nn_qid == '0
 `endif

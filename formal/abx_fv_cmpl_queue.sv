@@ -39,7 +39,7 @@ module abx_fv_cmpl_queue
 
   // Design under test
   logic [15:0] acc_r;
-  q_cfg_t      cfg;
+  cmpl_cfg_t   cfg;
   logic        clear;
   logic        stop;
   logic        push;
@@ -108,12 +108,14 @@ module abx_fv_cmpl_queue
     end
   end
 
+  // The engine's view of it, as abx_cmpl registers it
   always_comb begin
-    cfg = '0;
-    cfg.used_addr = used_addr_r;
-    cfg.size_log2 = size_log2_r;
-    cfg.enable = 1'b1;
     qsize = 17'd1 << size_log2_r;
+    cfg.flags_addr = used_addr_r;
+    cfg.idx_addr = used_addr_r + 64'd2;
+    cfg.ring_addr = used_addr_r + 64'd4;
+    cfg.ring_high_next = cfg.ring_addr[63:19] + 45'd1;
+    cfg.size_mask = 16'(qsize - 17'd1);
   end
 
   // Shadow of the queue

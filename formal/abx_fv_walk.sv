@@ -28,7 +28,7 @@ module abx_fv_walk
   localparam int unsigned GRANT_MAX = 2 * (STALL_MAX + 1) * REQS;
   localparam int unsigned READ_MAX = GRANT_MAX + RSP_MAX + 4;
   localparam int unsigned READS_MAX = 2 * MAX_CHAIN + 2;
-  localparam int unsigned DBUF_CYCLES = 20;
+  localparam int unsigned DBUF_CYCLES = 21;
   localparam int unsigned ROWS_JOB_MAX = MAX_DBUFS * DBUF_CYCLES + 2;
   localparam int unsigned ROWS_OTHERS = NC - 1;
   localparam int unsigned FAIL_MAX = NC + 2;
@@ -55,9 +55,18 @@ module abx_fv_walk
     end
   end
 
+  // The walker's view of it, as abx_ring registers it
+  ring_cfg_t [NQ-1:0] ring_cfg;
+
   always_comb begin
     for (int q = 0; q < NQ; q++) begin
       qsize[q] = 17'd1 << q_cfg_r[q].size_log2;
+      ring_cfg[q] = '0;
+      ring_cfg[q].desc_addr = q_cfg_r[q].desc_addr;
+      ring_cfg[q].desc_high_next = q_cfg_r[q].desc_addr[63:20] + 44'd1;
+      ring_cfg[q].size = qsize[q];
+      ring_cfg[q].size_mask = 16'(qsize[q] - 17'd1);
+      ring_cfg[q].chain_limit = (qsize[q] > 17'(MAX_CHAIN)) ? 4'(MAX_CHAIN) : qsize[q][3:0];
     end
   end
 
@@ -104,7 +113,7 @@ module abx_fv_walk
   abx_ring_walk u_walk (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .i_q_cfg          (q_cfg_r),
+    .i_q_cfg          (ring_cfg),
     .i_q_stop         (stop_r),
     .i_q_fault        (fault_r),
     .i_alloc_valid    (alloc_valid),

@@ -4,39 +4,36 @@ module abx_cmpl_queue
   import abx_cfg_pkg::*;
   import abx_pkg::*;
 #(
-  parameter int unsigned QID = 0
+    parameter int unsigned QID = 0
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  // Only the used-ring address and size are needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  q_cfg_t               i_cfg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                 i_clear,
-  input  logic                 i_stop,
-  input  logic                 i_push,
-  input  ctx_t                 i_push_ctx,
-  input  logic [15:0]          i_push_head,
-  output logic                 o_full,
-  input  logic                 i_final_valid,
-  input  result_t              i_final,
-  output logic                 o_final_hit,
-  input  logic                 i_nn_valid,
-  input  logic                 i_nn_set,
-  output logic                 o_nn_busy,
-  output logic                 o_nn_done,
-  output logic                 o_req_valid,
-  output cw_req_t              o_req,
-  input  logic                 i_req_take,
-  input  logic                 i_rsp_valid,
-  input  cw_rsp_t              i_rsp,
-  output logic                 o_done_valid,
-  output logic [2:0]           o_done_count,
-  output logic [15:0]          o_used_idx,
-  output logic                 o_idle,
-  output logic                 o_log_valid,
-  output q_err_t               o_log,
-  input  logic                 i_log_take
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  cmpl_cfg_t        i_cfg,
+    input  logic             i_clear,
+    input  logic             i_stop,
+    input  logic             i_push,
+    input  ctx_t             i_push_ctx,
+    input  logic      [15:0] i_push_head,
+    output logic             o_full,
+    input  logic             i_final_valid,
+    input  result_t          i_final,
+    output logic             o_final_hit,
+    input  logic             i_nn_valid,
+    input  logic             i_nn_set,
+    output logic             o_nn_busy,
+    output logic             o_nn_done,
+    output logic             o_req_valid,
+    output cw_req_t          o_req,
+    input  logic             i_req_take,
+    input  logic             i_rsp_valid,
+    input  cw_rsp_t          i_rsp,
+    output logic             o_done_valid,
+    output logic      [ 2:0] o_done_count,
+    output logic      [15:0] o_used_idx,
+    output logic             o_idle,
+    output logic             o_log_valid,
+    output q_err_t           o_log,
+    input  logic             i_log_take
 );
 
   localparam int unsigned DEPTH = MAX_JOBS_PER_QUEUE;
@@ -68,65 +65,70 @@ module abx_cmpl_queue
   } tag_t;
 
   // Return records
-  logic      [DEPTH-1:0]       rec_final_r;
-  ctx_t      [DEPTH-1:0]       rec_ctx_r;
-  logic      [DEPTH-1:0][15:0] rec_head_r;
-  result_t   [DEPTH-1:0]       rec_res_r;
-  logic      [PTR_W-1:0]       rd_ptr_r;
-  logic      [PTR_W-1:0]       wr_ptr_r;
-  logic      [CNT_W-1:0]       count_r;
-  logic      [DEPTH-1:0]       slot_live;
-  logic      [DEPTH-1:0]       final_match;
+  logic    [   DEPTH-1:0]            rec_final_r;
+  ctx_t    [   DEPTH-1:0]            rec_ctx_r;
+  logic    [   DEPTH-1:0][     15:0] rec_head_r;
+  result_t [   DEPTH-1:0]            rec_res_r;
+  logic    [   PTR_W-1:0]            rd_ptr_r;
+  logic    [   PTR_W-1:0]            wr_ptr_r;
+  logic    [   CNT_W-1:0]            count_r;
+  logic    [   DEPTH-1:0]            slot_live;
+  logic    [   DEPTH-1:0]            final_match;
 
   // Completion state
-  state_e                      state_r;
-  logic      [CNT_W-1:0]       batch_r;
-  logic      [CNT_W-1:0]       step_r;
-  logic                        part_r;
-  logic      [CNT_W-1:0]       part0_n_r;
-  logic      [OUT_W-1:0]       outstanding_r;
-  logic                        ring_err_r;
-  logic                        drop_r;
-  logic                        round_stop_r;
-  logic      [15:0]            used_idx_r;
-  logic      [63:0]            part0_addr_r;
-  logic      [63:0]            part1_addr_r;
-  logic      [CNT_W-1:0]       run_len;
-  logic      [DEPTH-1:0][PTR_W-1:0] elem_rec;
-  logic      [64*DEPTH-1:0]    elem_data;
+  state_e                            state_r;
+  logic    [   CNT_W-1:0]            batch_r;
+  logic    [   CNT_W-1:0]            step_r;
+  logic                              part_r;
+  logic    [   CNT_W-1:0]            part0_n_r;
+  logic    [   OUT_W-1:0]            outstanding_r;
+  logic                              ring_err_r;
+  logic                              drop_r;
+  logic                              round_stop_r;
+  logic    [        15:0]            used_idx_r;
+  logic    [        63:0]            part0_addr_r;
+  logic    [        63:0]            part1_addr_r;
+  logic    [   CNT_W-1:0]            run_len;
+  logic    [   DEPTH-1:0][PTR_W-1:0] elem_rec;
+  logic    [64*DEPTH-1:0]            elem_data;
 
   // No-notify write
-  logic                        nn_pend_r;
-  logic                        nn_issued_r;
-  logic                        nn_set_r;
+  logic                              nn_pend_r;
+  logic                              nn_issued_r;
+  logic                              nn_set_r;
 
   // Step log slot and response error log
-  logic                        step_log_valid_r;
-  q_err_t                      step_log_r;
-  logic                        err_push;
-  q_err_t                      err_entry;
-  logic                        err_fifo_valid;
-  q_err_t                      err_fifo_data;
-  logic                        err_fifo_ready;
+  logic                              step_log_valid_r;
+  q_err_t                            step_log_r;
+  logic                              err_push;
+  q_err_t                            err_entry;
+  logic                              err_fifo_valid;
+  q_err_t                            err_fifo_data;
+  logic                              err_fifo_ready;
 
-  logic      [15:0]            size_mask;
-  logic      [PTR_W-1:0]       step_slot;
-  logic      [PTR_W-1:0]       fail_slot;
+  logic    [        15:0]            first_slot;
+  logic    [        16:0]            room;
+  logic    [        19:0]            part0_low;
+  logic    [   PTR_W-1:0]            step_slot;
+  logic    [   PTR_W-1:0]            fail_slot;
   // A record's context and a tag's slot are not needed by every step
   /* verilator lint_off UNUSEDSIGNAL */
-  result_t                     step_res;
-  tag_t                        rsp_tag;
+  result_t                           step_res;
+  tag_t                              rsp_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        comp_req_valid;
-  cw_req_t                     comp_req;
-  cw_req_t                     nn_req;
-  logic                        take_comp;
-  logic                        take_nn;
-  logic                        rsp_comp;
-  logic                        rsp_idx;
-  logic                        rsp_flags;
+  logic                              comp_req_valid;
+  cw_req_t                           comp_req;
+  cw_req_t                           nn_req;
+  logic                              take_comp;
+  logic                              take_nn;
+  logic                              rsp_comp;
+  logic                              rsp_idx;
+  logic                              rsp_flags;
 
-  assign size_mask = 16'((17'd1 << i_cfg.size_log2) - 17'd1);
+  // Slots left before the ring wraps, and the first used element's address
+  assign first_slot = used_idx_r & i_cfg.size_mask;
+  assign room = {1'b0, i_cfg.size_mask & ~used_idx_r} + 17'd1;
+  assign part0_low = {1'b0, i_cfg.ring_addr[18:0]} + {1'b0, first_slot, 3'd0};
   assign o_full = count_r == CNT_W'(DEPTH);
   assign o_used_idx = used_idx_r;
   assign rsp_tag = tag_t'(i_rsp.tag[$bits(tag_t)-1:0]);
@@ -147,7 +149,7 @@ module abx_cmpl_queue
     run_len = '0;
     stop = 1'b0;
     for (int j = 0; j < DEPTH; j++) begin
-      if (!stop && CNT_W'(j) < count_r && rec_final_r[rd_ptr_r + PTR_W'(unsigned'(j))]) begin
+      if (!stop && CNT_W'(j) < count_r && rec_final_r[rd_ptr_r+PTR_W'(unsigned'(j))]) begin
         run_len = CNT_W'(j + 1);
       end else begin
         stop = 1'b1;
@@ -156,7 +158,7 @@ module abx_cmpl_queue
   end
 
   assign step_slot = PTR_W'(rd_ptr_r + PTR_W'(step_r));
-  assign step_res = rec_res_r[step_slot];
+  assign step_res  = rec_res_r[step_slot];
   assign fail_slot = rd_ptr_r;
 
   // Used elements of the current part, in ring order
@@ -200,7 +202,7 @@ module abx_cmpl_queue
       ST_IDX: begin
         comp_req_valid = 1'b1;
         tag.kind = KIND_IDX;
-        comp_req.addr = i_cfg.used_addr + 64'd2;
+        comp_req.addr = i_cfg.idx_addr;
         comp_req.nbytes = 7'd2;
         comp_req.data[15:0] = used_idx_r + 16'(batch_r);
       end
@@ -221,7 +223,7 @@ module abx_cmpl_queue
     nn_req = '0;
     nn_req.tag = CW_TAG_W'(tag);
     nn_req.qid = qid_t'(QID);
-    nn_req.addr = i_cfg.used_addr;
+    nn_req.addr = i_cfg.flags_addr;
     nn_req.nbytes = 7'd2;
     nn_req.data[15:0] = nn_set_r ? USED_F_NO_NOTIFY : 16'd0;
   end
@@ -236,11 +238,11 @@ module abx_cmpl_queue
       o_req = comp_req;
     end
   end
-  assign take_nn = i_req_take && nn_pend_r && !nn_issued_r;
+  assign take_nn   = i_req_take && nn_pend_r && !nn_issued_r;
   assign take_comp = i_req_take && !take_nn;
 
-  assign rsp_comp = i_rsp_valid && (rsp_tag.kind == KIND_STATUS || rsp_tag.kind == KIND_ELEM);
-  assign rsp_idx = i_rsp_valid && rsp_tag.kind == KIND_IDX;
+  assign rsp_comp  = i_rsp_valid && (rsp_tag.kind == KIND_STATUS || rsp_tag.kind == KIND_ELEM);
+  assign rsp_idx   = i_rsp_valid && rsp_tag.kind == KIND_IDX;
   assign rsp_flags = i_rsp_valid && rsp_tag.kind == KIND_FLAGS;
 
   // Response errors for the log
@@ -262,29 +264,29 @@ module abx_cmpl_queue
         end
         KIND_IDX: begin
           err_entry.code = LOG_RING_WRITE_ERROR;
-          err_entry.addr = i_cfg.used_addr + 64'd2;
+          err_entry.addr = i_cfg.idx_addr;
         end
         default: begin
           err_entry.code = LOG_RING_WRITE_ERROR;
-          err_entry.addr = i_cfg.used_addr;
+          err_entry.addr = i_cfg.flags_addr;
         end
       endcase
     end
   end
 
   abx_fifo #(
-    .WIDTH($bits(q_err_t)),
-    .DEPTH(8)
+      .WIDTH($bits(q_err_t)),
+      .DEPTH(8)
   ) u_err_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(err_push),
-    .o_ready(err_fifo_ready),
-    .i_data (err_entry),
-    .o_valid(err_fifo_valid),
-    .i_ready(i_log_take && err_fifo_valid),
-    .o_data (err_fifo_data),
-    .o_count()
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(err_push),
+      .o_ready(err_fifo_ready),
+      .i_data (err_entry),
+      .o_valid(err_fifo_valid),
+      .i_ready(i_log_take && err_fifo_valid),
+      .o_data (err_fifo_data),
+      .o_count()
   );
 
   assign o_log_valid = err_fifo_valid || step_log_valid_r;
@@ -322,7 +324,7 @@ module abx_cmpl_queue
       for (int i = 0; i < DEPTH; i++) begin
         if (final_match[i]) begin
           rec_final_r[i] <= 1'b1;
-          rec_res_r[i] <= i_final;
+          rec_res_r[i]   <= i_final;
         end
       end
 
@@ -339,15 +341,13 @@ module abx_cmpl_queue
       case (state_r)
         ST_IDLE: begin
           if (run_len != '0) begin
-            logic [15:0] first_slot;
-            logic [16:0] room;
-            first_slot = used_idx_r & size_mask;
-            room = {1'b0, size_mask} + 17'd1 - {1'b0, first_slot};
             batch_r <= run_len;
             round_stop_r <= i_stop;
             part0_n_r <= (17'(run_len) > room) ? CNT_W'(room) : run_len;
-            part0_addr_r <= i_cfg.used_addr + 64'd4 + {45'd0, first_slot, 3'd0};
-            part1_addr_r <= i_cfg.used_addr + 64'd4;
+            part0_addr_r <= {
+              part0_low[19] ? i_cfg.ring_high_next : i_cfg.ring_addr[63:19], part0_low[18:0]
+            };
+            part1_addr_r <= i_cfg.ring_addr;
             step_r <= '0;
             part_r <= 1'b0;
             state_r <= ST_STEP;
@@ -378,7 +378,7 @@ module abx_cmpl_queue
         ST_WAIT: begin
           if (outstanding_r == '0 && !rsp_comp) begin
             state_r <= ring_err_r ? ST_FAILED : ST_IDX;
-            drop_r <= drop_r || (ring_err_r && round_stop_r);
+            drop_r  <= drop_r || (ring_err_r && round_stop_r);
           end
         end
 
@@ -393,7 +393,7 @@ module abx_cmpl_queue
           if (rsp_idx) begin
             if (i_rsp.err) begin
               state_r <= ST_FAILED;
-              drop_r <= drop_r || round_stop_r;
+              drop_r  <= drop_r || round_stop_r;
             end else begin
               used_idx_r <= used_idx_r + 16'(batch_r);
               popped = batch_r;
@@ -408,8 +408,12 @@ module abx_cmpl_queue
           if (drop_r) begin
             if (count_r != '0 && rec_final_r[fail_slot] && !step_log_valid_r) begin
               step_log_valid_r <= 1'b1;
-              step_log_r <= '{qid: qid_t'(QID), head: rec_head_r[fail_slot],
-                              code: LOG_NOT_RETURNED, addr: 64'd0};
+              step_log_r <= '{
+                  qid: qid_t'(QID),
+                  head: rec_head_r[fail_slot],
+                  code: LOG_NOT_RETURNED,
+                  addr: 64'd0
+              };
               popped = CNT_W'(1);
             end
           end else if (i_stop) begin
@@ -425,7 +429,7 @@ module abx_cmpl_queue
       endcase
 
       rd_ptr_r <= rd_ptr_r + PTR_W'(popped);
-      count_r <= count_r + CNT_W'(i_push) - popped;
+      count_r  <= count_r + CNT_W'(i_push) - popped;
     end
   end
 
@@ -448,7 +452,7 @@ module abx_cmpl_queue
         nn_issued_r <= 1'b1;
       end
       if (rsp_flags) begin
-        nn_pend_r <= 1'b0;
+        nn_pend_r   <= 1'b0;
         nn_issued_r <= 1'b0;
       end
     end
@@ -460,19 +464,21 @@ module abx_cmpl_queue
       outstanding_r == '0 && !nn_pend_r && !o_log_valid;
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
   // Records never overflow and finals hit one live record
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
+  assert property (i_push |-> !o_full);
   a_one_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(final_match));
+  assert property ($onehot0(final_match));
   a_out_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      outstanding_r <= OUT_W'(DEPTH + 2));
+  assert property (outstanding_r <= OUT_W'(DEPTH + 2));
   a_err_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> err_fifo_ready);
+  assert property (err_push |-> err_fifo_ready);
   a_idx_after_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_IDX) |-> outstanding_r == '0);
+  assert property ((state_r == ST_IDX) |-> outstanding_r == '0);
 `endif
 
 endmodule

@@ -11,20 +11,31 @@ module abx_csr_counter #(
     output logic [WIDTH-1:0] o_value
 );
 
+  localparam int LOW_W = INC_W + 1;
+
   logic [WIDTH-1:0] count_r;
   logic [WIDTH-1:0] count_nxt;
-  logic [  WIDTH:0] sum;
+  logic [LOW_W:0] low_sum;
+  logic [WIDTH-1:LOW_W] high_next;
+  logic high_full;
 
-  assign sum = {1'b0, count_r} + (WIDTH + 1)'(i_inc);
+  // Add the increment to the low bits only and let their carry select the
+  // upper bits, which are incremented from the register alone. The increment
+  // arrives late, from the log's drop count.
+  assign low_sum   = {1'b0, count_r[LOW_W-1:0]} + (LOW_W + 1)'(i_inc);
+  assign high_next = count_r[WIDTH-1:LOW_W] + 1'b1;
+  assign high_full = &count_r[WIDTH-1:LOW_W];
 
   // Keep increments that meet the clearing read, saturate otherwise
   always_comb begin
     if (i_clear) begin
       count_nxt = WIDTH'(i_inc);
-    end else if (sum[WIDTH]) begin
+    end else if (!low_sum[LOW_W]) begin
+      count_nxt = {count_r[WIDTH-1:LOW_W], low_sum[LOW_W-1:0]};
+    end else if (high_full) begin
       count_nxt = '1;
     end else begin
-      count_nxt = sum[WIDTH-1:0];
+      count_nxt = {high_next, low_sum[LOW_W-1:0]};
     end
   end
 

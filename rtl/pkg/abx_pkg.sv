@@ -195,6 +195,28 @@ package abx_pkg;
     logic        enable;
   } q_cfg_t;
 
+  // Registered ring configuration of the front end. The high_next fields hold
+  // the upper address bits plus one, so that the low-bit carry only selects.
+  typedef struct packed {
+    logic [63:0] desc_addr;
+    logic [63:20] desc_high_next;
+    logic [63:0] avail_addr;
+    logic [63:17] avail_high_next;
+    logic [63:0] avail_idx_addr;
+    logic [16:0] size;
+    logic [15:0] size_mask;
+    logic [3:0]  chain_limit;
+  } ring_cfg_t;
+
+  // Registered used-ring configuration of the completion engines
+  typedef struct packed {
+    logic [63:0] flags_addr;
+    logic [63:0] idx_addr;
+    logic [63:0] ring_addr;
+    logic [63:19] ring_high_next;
+    logic [15:0] size_mask;
+  } cmpl_cfg_t;
+
   // Queue lifecycle from abx_ras
   typedef enum logic [2:0] {
     QS_DISABLED    = 3'd0,

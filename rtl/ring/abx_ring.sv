@@ -45,6 +45,40 @@ module abx_ring
   localparam int unsigned BLOCK_W = AXI_ADDR_W - 6;
   localparam int unsigned REQS = NUM_CTX + 1;
 
+  // Ring configuration, registered twice. Ring registers change only while
+  // their queue is disabled, and the first read of a newly enabled queue is
+  // built three cycles after the enable leaves the register file.
+  logic [NUM_QUEUES-1:0][63:0] desc_addr_r;
+  logic [NUM_QUEUES-1:0][63:0] avail_addr_r;
+  logic [NUM_QUEUES-1:0][3:0] size_log2_r;
+  logic [NUM_QUEUES-1:0][16:0] size;
+  ring_cfg_t [NUM_QUEUES-1:0] ring_cfg_r;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_cfg
+    assign size[q] = 17'd1 << size_log2_r[q];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        desc_addr_r[q]  <= '0;
+        avail_addr_r[q] <= '0;
+        size_log2_r[q]  <= '0;
+        ring_cfg_r[q]   <= '0;
+      end else begin
+        desc_addr_r[q] <= i_q_cfg[q].desc_addr;
+        avail_addr_r[q] <= i_q_cfg[q].avail_addr;
+        size_log2_r[q] <= i_q_cfg[q].size_log2;
+        ring_cfg_r[q].desc_addr <= desc_addr_r[q];
+        ring_cfg_r[q].desc_high_next <= desc_addr_r[q][63:20] + 44'd1;
+        ring_cfg_r[q].avail_addr <= avail_addr_r[q];
+        ring_cfg_r[q].avail_high_next <= avail_addr_r[q][63:17] + 47'd1;
+        ring_cfg_r[q].avail_idx_addr <= avail_addr_r[q] + 64'd2;
+        ring_cfg_r[q].size <= size[q];
+        ring_cfg_r[q].size_mask <= 16'(size[q] - 17'd1);
+        ring_cfg_r[q].chain_limit <= (size[q] > 17'(MAX_CHAIN)) ? 4'(MAX_CHAIN) : size[q][3:0];
+      end
+    end
+  end
+
   // Response register
   logic rsp_valid_r;
   ring_rd_rsp_t rsp_r;
@@ -112,7 +146,7 @@ module abx_ring
   abx_ring_poll u_poll (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_q_cfg          (i_q_cfg),
+      .i_q_cfg          (ring_cfg_r),
       .i_q_doorbell     (i_q_doorbell),
       .i_q_accept_en    (i_q_accept_en),
       .i_q_stop         (i_q_stop),
@@ -148,7 +182,7 @@ module abx_ring
   abx_ring_accept u_accept (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_q_cfg          (i_q_cfg),
+      .i_q_cfg          (ring_cfg_r),
       .i_q_waiting      (q_waiting),
       .i_q_word         (q_word),
       .i_ctx_busy       (ctx_busy),
@@ -171,7 +205,7 @@ module abx_ring
   abx_ring_walk u_walk (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_q_cfg          (i_q_cfg),
+      .i_q_cfg          (ring_cfg_r),
       .i_q_stop         (i_q_stop),
       .i_q_fault        (q_fault),
       .i_alloc_valid    (alloc_valid),

@@ -4,29 +4,29 @@ module abx_ring_accept
   import abx_cfg_pkg::*;
   import abx_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  q_cfg_t  [NUM_QUEUES-1:0]      i_q_cfg,
-    input  logic    [NUM_QUEUES-1:0]      i_q_waiting,
-    input  logic    [NUM_QUEUES-1:0][4:0] i_q_word,
-    input  logic    [   NUM_CTX-1:0]      i_ctx_busy,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  ring_cfg_t [NUM_QUEUES-1:0]      i_q_cfg,
+    input  logic      [NUM_QUEUES-1:0]      i_q_waiting,
+    input  logic      [NUM_QUEUES-1:0][4:0] i_q_word,
+    input  logic      [   NUM_CTX-1:0]      i_ctx_busy,
     // Entry buffer writes
-    input  logic                          i_entry_we,
-    input  qid_t                          i_entry_qid,
-    input  logic    [         511:0]      i_entry_data,
+    input  logic                            i_entry_we,
+    input  qid_t                            i_entry_qid,
+    input  logic      [         511:0]      i_entry_data,
     // Accept records
-    output logic                          o_accept_valid,
-    input  logic                          i_accept_ready,
-    output accept_t                       o_accept,
+    output logic                            o_accept_valid,
+    input  logic                            i_accept_ready,
+    output accept_t                         o_accept,
     // Context allocation
-    output logic                          o_alloc_valid,
-    output ctx_t                          o_alloc_ctx,
-    output qid_t                          o_alloc_qid,
-    output logic    [          15:0]      o_alloc_head,
-    output logic    [          63:0]      o_alloc_head_addr,
-    output logic                          o_alloc_head_bad,
-    output logic                          o_busy,
-    output qid_t                          o_busy_qid
+    output logic                            o_alloc_valid,
+    output ctx_t                            o_alloc_ctx,
+    output qid_t                            o_alloc_qid,
+    output logic      [          15:0]      o_alloc_head,
+    output logic      [          63:0]      o_alloc_head_addr,
+    output logic                            o_alloc_head_bad,
+    output logic                            o_busy,
+    output qid_t                            o_busy_qid
 );
 
   typedef enum logic [1:0] {
@@ -126,12 +126,12 @@ module abx_ring_accept
   end
 
   // Head descriptor address and range check
-  logic [16:0] qsize;
-  logic [63:0] desc_addr;
-  logic [16:0] head_low;
+  logic [ 63:0] desc_addr;
+  logic [63:20] desc_high_next;
+  logic [ 16:0] head_low;
 
-  assign qsize = 17'd1 << i_q_cfg[qid_r].size_log2;
   assign desc_addr = i_q_cfg[qid_r].desc_addr;
+  assign desc_high_next = i_q_cfg[qid_r].desc_high_next;
   assign head_low = {1'b0, desc_addr[19:4]} + {1'b0, head_r};
 
   assign o_accept_valid = state_r == AS_OFFER && !cancel && i_rst_n;
@@ -146,8 +146,10 @@ module abx_ring_accept
   assign o_alloc_ctx = ctx_r;
   assign o_alloc_qid = qid_r;
   assign o_alloc_head = head_r;
-  assign o_alloc_head_addr = {desc_addr[63:20] + 44'(head_low[16]), head_low[15:0], desc_addr[3:0]};
-  assign o_alloc_head_bad = {1'b0, head_r} >= qsize;
+  assign o_alloc_head_addr = {
+    head_low[16] ? desc_high_next : desc_addr[63:20], head_low[15:0], desc_addr[3:0]
+  };
+  assign o_alloc_head_bad = {1'b0, head_r} >= i_q_cfg[qid_r].size;
   assign o_busy = state_r != AS_IDLE;
   assign o_busy_qid = qid_r;
 

@@ -6,7 +6,7 @@ module abx_ring_poll
 (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
-    input  q_cfg_t       [NUM_QUEUES-1:0]       i_q_cfg,
+    input  ring_cfg_t    [NUM_QUEUES-1:0]       i_q_cfg,
     input  logic         [NUM_QUEUES-1:0]       i_q_doorbell,
     input  logic         [NUM_QUEUES-1:0]       i_q_accept_en,
     input  logic         [NUM_QUEUES-1:0]       i_q_stop,
@@ -136,7 +136,7 @@ module abx_ring_poll
 
   // Queue sizes and the run condition
   for (genvar q = 0; q < NQ; q++) begin : g_size
-    assign qsize[q] = 17'd1 << i_q_cfg[q].size_log2;
+    assign qsize[q] = i_q_cfg[q].size;
     assign run[q]   = i_q_accept_en[q] && !i_q_stop[q] && state_r[q] != PS_FAULT;
   end
 
@@ -165,12 +165,12 @@ module abx_ring_poll
   );
 
   // Build the block address of the granted read
+  logic [63:1] build_avail;
+  logic [63:17] build_high_next;
   logic [16:0] build_size;
   logic [15:0] build_slot;
-  logic [63:1] build_avail;
   logic [16:0] entry_low;
   logic [BLOCK_W-1:0] entry_block;
-  logic [63:6] idx_block;
   logic [4:0] entry_word;
   logic [15:0] to_end;
   logic [15:0] to_avail;
@@ -180,15 +180,15 @@ module abx_ring_poll
   logic [5:0] fetch_count;
   logic [BLOCK_W-1:0] build_block;
 
-  assign build_size = qsize[build_qid_r];
   assign build_avail = i_q_cfg[build_qid_r].avail_addr[63:1];
-  assign build_slot = consumed_r[build_qid_r] & 16'(build_size - 17'd1);
+  assign build_high_next = i_q_cfg[build_qid_r].avail_high_next;
+  assign build_size = i_q_cfg[build_qid_r].size;
+  assign build_slot = consumed_r[build_qid_r] & i_q_cfg[build_qid_r].size_mask;
 
   // Ring entry i sits at AVAIL + 4 + 2 (i mod S), counted in halfwords here
   assign entry_low = {1'b0, build_avail[16:1]} + 17'd2 + {1'b0, build_slot};
-  assign entry_block = {build_avail[63:17] + 47'(entry_low[16]), entry_low[15:5]};
+  assign entry_block = {entry_low[16] ? build_high_next : build_avail[63:17], entry_low[15:5]};
   assign entry_word = entry_low[4:0];
-  assign idx_block = build_avail[63:6] + 58'(build_avail[5:1] == 5'h1F);
 
   assign to_end = 16'(build_size - {1'b0, build_slot});
   assign to_avail = avail_r[build_qid_r] - consumed_r[build_qid_r];
@@ -206,7 +206,7 @@ module abx_ring_poll
     end
   end
 
-  assign build_block = build_entry_r ? entry_block : idx_block;
+  assign build_block = build_entry_r ? entry_block : i_q_cfg[build_qid_r].avail_idx_addr[63:6];
 
   // Drop a read that has not reached the port when its queue stops running
   assign build_cancel = build_valid_r && !run[build_qid_r];
@@ -263,7 +263,7 @@ module abx_ring_poll
   logic [15:0] idx_value;
 
   assign rsp_qid = i_rsp.tag[QUEUE_W-1:0];
-  assign idx_offset = {i_q_cfg[rsp_qid].avail_addr[5:1] + 5'd1, 1'b0};
+  assign idx_offset = {i_q_cfg[rsp_qid].avail_idx_addr[5:1], 1'b0};
   assign idx_value = i_rsp.data[{idx_offset, 3'd0}+:16];
 
   assign o_entry_we = i_rsp_valid && rd_entry_r[rsp_qid] && !i_rsp.err;
@@ -312,7 +312,7 @@ module abx_ring_poll
       own_err_valid = 1'b1;
       own_err.code  = LOG_RING_CORRUPT;
       own_err.head  = rsp_idx_r;
-      own_err.addr  = i_q_cfg[rsp_qid_r].avail_addr + 64'd2;
+      own_err.addr  = i_q_cfg[rsp_qid_r].avail_idx_addr;
     end
   end
 

@@ -32,7 +32,8 @@ module abx_ring_rows
     RS_RANGE  = 3'd2,
     RS_DIVIDE = 3'd3,
     RS_SUM    = 3'd4,
-    RS_WRITE  = 3'd5
+    RS_WRITE  = 3'd5,
+    RS_LOAD   = 3'd6
   } rows_state_e;
 
   rows_state_e state_r;
@@ -45,6 +46,7 @@ module abx_ring_rows
   logic [15:0] first_r;
   logic [15:0] next_r;
   logic enough_r;
+  logic [31:0] length_r;
   logic [31:0] dividend_r;
   logic [REM_W-1:0] rem_r;
   logic [15:0] quotient_r;
@@ -59,7 +61,6 @@ module abx_ring_rows
   logic [15:0] grant_n;
   logic [31:0] grant_ldd;
   fmt_out_e grant_out;
-  logic [31:0] length;
   logic [REM_W-1:0] trial;
   logic [REM_W:0] trial_diff;
   logic trial_ge;
@@ -85,7 +86,6 @@ module abx_ring_rows
   assign grant_n = i_job[grant_idx].cmd.n;
   assign grant_ldd = i_job[grant_idx].cmd.ldd;
   assign grant_out = i_job[grant_idx].cmd.fmt.out_fmt;
-  assign length = i_dbuf_len[ctx_r][index_r];
 
   // One quotient bit a cycle, restoring
   assign trial = {rem_r[REM_W-2:0], dividend_r[{1'b0, bit_r}]};
@@ -108,6 +108,7 @@ module abx_ring_rows
       first_r <= '0;
       next_r <= '0;
       enough_r <= 1'b0;
+      length_r <= '0;
       dividend_r <= '0;
       rem_r <= '0;
       quotient_r <= '0;
@@ -118,7 +119,7 @@ module abx_ring_rows
       case (state_r)
         RS_IDLE: begin
           if (start) begin
-            state_r <= RS_LENGTH;
+            state_r <= RS_LOAD;
             ctx_r <= grant_idx;
             index_r <= '0;
             count_r <= i_job[grant_idx].dbuf_count;
@@ -134,14 +135,20 @@ module abx_ring_rows
           end
         end
 
+        // Register the length, a wide select, before it is checked
+        RS_LOAD: begin
+          state_r  <= RS_LENGTH;
+          length_r <= i_dbuf_len[ctx_r][index_r];
+        end
+
         // A descriptor shorter than one row fails the job
         RS_LENGTH: begin
-          if (length < 32'(width_r)) begin
+          if (length_r < 32'(width_r)) begin
             state_r <= RS_IDLE;
           end else begin
             state_r <= RS_RANGE;
           end
-          dividend_r <= length - 32'(width_r);
+          dividend_r <= length_r - 32'(width_r);
           enough_r   <= first_r >= rows_m_r;
         end
 
@@ -178,7 +185,7 @@ module abx_ring_rows
         default: begin
           first_r <= next_r;
           index_r <= index_r + 1'b1;
-          state_r <= last ? RS_IDLE : RS_LENGTH;
+          state_r <= last ? RS_IDLE : RS_LOAD;
         end
       endcase
     end
@@ -191,7 +198,7 @@ module abx_ring_rows
   assign o_wr_first = first_r;
 
   assign o_done_valid = !abort && ((state_r == RS_WRITE && last) ||
-                                   (state_r == RS_LENGTH && length < 32'(width_r)));
+                                   (state_r == RS_LENGTH && length_r < 32'(width_r)));
   assign o_done_ctx = ctx_r;
   assign o_done_ok = state_r == RS_WRITE && next_r >= rows_m_r;
 

@@ -6,7 +6,7 @@ module abx_ring_walk
 (
     input  logic                                                       i_clk,
     input  logic                                                       i_rst_n,
-    input  q_cfg_t       [       NUM_QUEUES-1:0]                       i_q_cfg,
+    input  ring_cfg_t    [       NUM_QUEUES-1:0]                       i_q_cfg,
     input  logic         [       NUM_QUEUES-1:0]                       i_q_stop,
     input  logic         [       NUM_QUEUES-1:0]                       i_q_fault,
     // Context allocation
@@ -84,6 +84,7 @@ module abx_ring_walk
   logic [NUM_CTX-1:0][3:0] limit_r;
   logic [NUM_CTX-1:0][16:0] bound_r;
   logic [NUM_CTX-1:0][63:0] table_r;
+  logic [NUM_CTX-1:0][63:20] table_high_next_r;
   logic [NUM_CTX-1:0][63:0] cmd_addr_r;
   logic [NUM_CTX-1:0] cmd_len_ok_r;
   logic [NUM_CTX-1:0][MAX_DBUFS-1:0][31:0] dbuf_len_r;
@@ -194,6 +195,7 @@ module abx_ring_walk
   logic [3:0] limit2;
   logic [16:0] bound2;
   logic [63:0] base2;
+  logic [63:20] base_high_next2;
   logic [16:0] next_low2;
   logic [63:0] next_addr2;
   logic [27:0] entries2;
@@ -219,28 +221,30 @@ module abx_ring_walk
   assign q2 = job_r[c2].qid;
   assign d2 = w1_desc_r;
   assign kind2 = kind_r[c2];
-  assign qsize2 = 17'd1 << i_q_cfg[q2].size_log2;
+  assign qsize2 = i_q_cfg[q2].size;
   assign entries2 = d2.len[31:4];
   assign w2_take = w1_valid_r && !i_ctx_abort[c2] && !i_q_stop[q2] && state_r[c2] == CS_READ;
 
   // Position, limit and index bound of this descriptor
   always_comb begin
     if (kind2 == RK_HEAD) begin
-      pos2   = 4'd1;
-      limit2 = (qsize2 > 17'(MAX_CHAIN)) ? CHAIN_MAX : qsize2[3:0];
+      pos2 = 4'd1;
+      limit2 = i_q_cfg[q2].chain_limit;
       bound2 = qsize2;
-      base2  = i_q_cfg[q2].desc_addr;
+      base2 = i_q_cfg[q2].desc_addr;
+      base_high_next2 = i_q_cfg[q2].desc_high_next;
     end else begin
-      pos2   = pos_r[c2];
+      pos2 = pos_r[c2];
       limit2 = limit_r[c2];
       bound2 = bound_r[c2];
-      base2  = indirect_r[c2] ? table_r[c2] : i_q_cfg[q2].desc_addr;
+      base2 = indirect_r[c2] ? table_r[c2] : i_q_cfg[q2].desc_addr;
+      base_high_next2 = indirect_r[c2] ? table_high_next_r[c2] : i_q_cfg[q2].desc_high_next;
     end
   end
 
   // Next descriptor at base + 16 next
-  assign next_low2  = {1'b0, base2[19:4]} + {1'b0, d2.next};
-  assign next_addr2 = {base2[63:20] + 44'(next_low2[16]), next_low2[15:0], base2[3:0]};
+  assign next_low2 = {1'b0, base2[19:4]} + {1'b0, d2.next};
+  assign next_addr2 = {next_low2[16] ? base_high_next2 : base2[63:20], next_low2[15:0], base2[3:0]};
 
   always_comb begin
     do_fail = 1'b0;
@@ -365,6 +369,7 @@ module abx_ring_walk
       limit_r <= '0;
       bound_r <= '0;
       table_r <= '0;
+      table_high_next_r <= '0;
       cmd_addr_r <= '0;
       cmd_len_ok_r <= '0;
       dbuf_len_r <= '0;
@@ -444,6 +449,7 @@ module abx_ring_walk
           if (do_indirect) begin
             indirect_r[c] <= 1'b1;
             table_r[c] <= d2.addr;
+            table_high_next_r[c] <= d2.addr[63:20] + 44'd1;
             limit_r[c] <= (entries2 > 28'(MAX_CHAIN)) ? CHAIN_MAX : entries2[3:0];
             bound_r[c] <= (entries2 > 28'h10000) ? 17'h10000 : entries2[16:0];
           end
