@@ -56,42 +56,72 @@ coverage:
 mutants:
 	@mkdir -p $(BUILD_DIR)
 	@dv/mutants/run.sh -c -o $(BUILD_DIR)/mutants > $(BUILD_DIR)/mutants-lines.log || { cat $(BUILD_DIR)/mutants-lines.log; echo "0 passed, 1 failed"; exit 1; }
-	@dv/mutants/run.sh -j $(or $(MUTANT_JOBS),2) -o $(BUILD_DIR)/mutants $(addprefix -i ,$(MUTANT_ROWS))
+	@dv/mutants/run.sh -j $(or $(MUTANT_JOBS),2) -T $(or $(MUTANT_LIMIT),1800) -o $(BUILD_DIR)/mutants $(addprefix -i ,$(MUTANT_ROWS))
 
-# Synthesis on ASAP7 and timing at the slow corner, BUILD=server|edge. Each
-# unit is buffered and timed on its own, with the port delays of the SDC at
-# its boundary, and then the buffered units are timed together.
+# Synthesis on ASAP7 and timing at the slow corner, BUILD=server|edge. The
+# shared modules, each unit and the top are synthesized in runs of their own
+# and joined into one netlist. A part is run again only when a source has
+# changed or its run did not finish. Each unit is buffered and timed on its
+# own, with the port delays of the SDC at its boundary, and then the buffered
+# units are timed together.
 BUILD     ?= server
 SYN_OUT   := $(BUILD_DIR)/synth/$(BUILD)
+SYN_UNITS := csr ras ring cmpl seq rdma wdma spad feed array acc post
+SYN_PARTS := shared top $(addprefix abx_,$(SYN_UNITS))
+SYN_SOURCES := $(shell cat rtl/abx_common.f) syn/synth.tcl syn/asap7.tcl syn/abx_ram_sp.sv \
+               syn/abx_ram_1r1w.sv syn/abx_ram_lib.txt syn/abx_ram_map.v
 
 .PHONY: sta
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
-	@mkdir -p $(SYN_OUT)
-	@echo "synth: yosys $(BUILD)"
-	@ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+synth: $(foreach part,$(SYN_PARTS),$(SYN_OUT)/parts/$(part).v)
+	@cat $^ > $(SYN_OUT)/abx_top.v
+	@for unit in $(SYN_UNITS); do echo "u_$$unit abx_$$unit"; done > $(SYN_OUT)/units.txt
 	@$(MAKE) --no-print-directory sta BUILD=$(BUILD)
+
+$(SYN_OUT)/parts/%.v: $(SYN_SOURCES)
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
+	@mkdir -p $(@D)
+	@echo "synth: yosys $(BUILD) $*"
+	@ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) ABX_PART=$* ABX_UNITS="$(addprefix abx_,$(SYN_UNITS))" \
+	  FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(@D)/$*.log -c syn/synth.tcl
 
 # Time the units of an existing netlist (UNITS="u_seq u_post" for some). A
 # unit whose run fails is reported as not timed, and the table then fails.
+# The MAC cell and the check cell are timed on their own first, and the array
+# takes their timing models, because the flat array does not fit in memory.
+STA_MODELS      := abx_array_cell abx_array_chk
+STA_MODEL_UNITS := u_array
+empty :=
+space := $(empty) $(empty)
 sta:
 	@test -n "$(FLOW_HOME)" || { echo "sta: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
 	@mkdir -p $(SYN_OUT)/timing
+	@for module in $(STA_MODELS); do \
+	  case " $(or $(UNITS),$(STA_MODEL_UNITS)) " in *" $(STA_MODEL_UNITS) "*) ;; *) continue ;; esac; \
+	  echo "sta: $(BUILD) $$module"; \
+	  rm -f $(SYN_OUT)/timing/$$module.txt $(SYN_OUT)/timing/$$module.lib; \
+	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$module ABX_MODULE=$$module ABX_MODEL=1 FLOW_HOME=$(FLOW_HOME) \
+	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$module.log 2>&1 \
+	    || { tail -5 $(SYN_OUT)/timing/$$module.log; rm -f $(SYN_OUT)/timing/$$module.txt; }; \
+	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$module.log || true; \
+	done
+	@awk '/^module ($(subst $(space),|,$(STA_MODELS)))\(/ { skip = 1 } !skip { print } /^endmodule/ { skip = 0 }' \
+	  $(SYN_OUT)/abx_top.v > $(SYN_OUT)/timing/abx_top_models.v
 	@while read unit module; do \
 	  case " $(or $(UNITS),$$unit) " in *" $$unit "*) ;; *) continue ;; esac; \
+	  case " $(STA_MODEL_UNITS) " in *" $$unit "*) models="$(STA_MODELS)" ;; *) models= ;; esac; \
 	  echo "sta: $(BUILD) $$unit"; \
 	  rm -f $(SYN_OUT)/timing/$$unit.txt; \
-	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$unit ABX_MODULE=$$module FLOW_HOME=$(FLOW_HOME) \
+	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$unit ABX_MODULE=$$module ABX_MODELS="$$models" FLOW_HOME=$(FLOW_HOME) \
 	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$unit.log 2>&1 \
 	    || { tail -5 $(SYN_OUT)/timing/$$unit.log; rm -f $(SYN_OUT)/timing/$$unit.txt; }; \
 	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$unit.log || true; \
 	done < $(SYN_OUT)/units.txt
 	@echo "sta: $(BUILD) whole design"
 	@rm -f $(SYN_OUT)/timing/top.txt
-	@ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta_top.tcl > $(SYN_OUT)/timing/top.log 2>&1 \
+	@ABX_OUT=$(SYN_OUT) ABX_MODELS="$(STA_MODELS)" FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta_top.tcl > $(SYN_OUT)/timing/top.log 2>&1 \
 	  || { tail -5 $(SYN_OUT)/timing/top.log; rm -f $(SYN_OUT)/timing/top.txt; }
 	@grep "^sta: whole design worst" $(SYN_OUT)/timing/top.log || true
-	@python3 syn/report.py $(SYN_OUT)
+	@python3 syn/report.py $(SYN_OUT) $(STA_MODELS)
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
 # concurrent assertions. Run with -j 3 to take the tasks in parallel.

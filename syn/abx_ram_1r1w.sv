@@ -35,7 +35,7 @@ module abx_ram_1r1w #(
       end
     end
   end else begin : g_macro
-    logic [WIDTH-1:0] mem[DEPTH];
+    (* ram_style = "block" *) logic [WIDTH-1:0] mem[DEPTH];
 
     // Write port
     always_ff @(posedge i_clk) begin

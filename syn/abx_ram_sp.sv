@@ -31,7 +31,7 @@ module abx_ram_sp #(
       end
     end
   end else begin : g_macro
-    logic [WIDTH-1:0] mem[DEPTH];
+    (* ram_style = "block" *) logic [WIDTH-1:0] mem[DEPTH];
 
     // Write, or read into the output register
     always_ff @(posedge i_clk) begin

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Synthesis table: cells, flops, area and worst setup slack per unit."""
 
+import glob
 import json
 import re
 import sys
@@ -13,7 +14,8 @@ def check_votes(netlist):
     name = None
     with open(netlist) as handle:
         for line in handle:
-            match = re.match(r"module (\S*abx_feed_vote\S*)\s*\(", line)
+            # Netlists from before the shared voter name its copies by unit
+            match = re.match(r"module (\S*abx_(?:feed_|acc_)?vote\b\S*)\s*\(", line)
             if match:
                 name, width, flops = match.group(1), 1, 0
                 continue
@@ -35,8 +37,15 @@ def check_votes(netlist):
 def main():
     out = sys.argv[1]
     lines = []
-    with open(f"{out}/stat.json") as handle:
-        modules = json.load(handle)["modules"]
+    # Modules of every synthesis part, and the part that holds each
+    modules = {}
+    part_of = {}
+    for path in sorted(glob.glob(f"{out}/parts/*.stat.json")):
+        with open(path) as handle:
+            part_modules = json.load(handle)["modules"]
+        for name in part_modules:
+            part_of[name] = path
+        modules.update(part_modules)
 
     # Sum a module with everything below it
     totals = {}
@@ -46,7 +55,8 @@ def main():
             return totals[name]
         stat = modules[name]
         cells = flops = macros = 0
-        # Yosys gives area with the submodules included, cell counts without
+        # Yosys gives area with the submodules of the same part included, and
+        # cell counts without
         area = float(stat.get("area", 0.0))
         for cell_type, count in stat["num_cells_by_type"].items():
             sub = cell_type if cell_type in modules else "\\" + cell_type
@@ -55,6 +65,8 @@ def main():
                 cells += count * sub_cells
                 flops += count * sub_flops
                 macros += count * sub_macros
+                if part_of[sub] != part_of[name]:
+                    area += count * sub_area
             else:
                 cells += count
                 if cell_type.lstrip("\\").startswith(("DFF", "ASYNC_DFF")):
@@ -64,12 +76,15 @@ def main():
         totals[name] = (cells, flops, macros, area)
         return totals[name]
 
-    # Units and their modules, as the synthesis run named them
+    # Units and their modules, as the synthesis run named them, and the
+    # repeated modules timed on their own (one copy each)
     units = []
     with open(f"{out}/units.txt") as handle:
         for line in handle:
             unit, module = line.split()
             units.append((unit, module))
+    units.sort()
+    units += [(module, module) for module in sys.argv[2:]]
 
     # Worst paths per unit from its own timing run
     timing = {}
@@ -88,11 +103,11 @@ def main():
         if "failing" in record and record["paths"]:
             timing[unit] = record
 
-    lines.append(f"| {'unit':<8} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} "
+    lines.append(f"| {'unit':<14} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} "
                  f"| {'worst slack ps':>14} | {'levels':>6} | {'failing endpoints':>17} |")
-    lines.append(f"|{'-' * 10}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 16}|{'-' * 8}|{'-' * 19}|")
+    lines.append(f"|{'-' * 16}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 16}|{'-' * 8}|{'-' * 19}|")
     failed = False
-    for unit, module in sorted(units):
+    for unit, module in units:
         cells, flops, macros, area = total(module if module in modules else "\\" + module)
         if unit in timing:
             slack, levels, _, _ = timing[unit]["paths"][0]
@@ -100,11 +115,11 @@ def main():
         else:
             slack, levels, failing = "not timed", "-", "-"
             failed = True
-        lines.append(f"| {unit:<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
+        lines.append(f"| {unit:<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
                      f"| {slack:>14} | {levels:>6} | {failing:>17} |")
     cells, flops, macros, area = total("\\abx_top")
     worst = min((t["paths"][0][0] for t in timing.values()), default=float("nan"))
-    lines.append(f"| {'total':<8} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
+    lines.append(f"| {'total':<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
                  f"| {worst:>14.1f} | {'':>6} | {'':>17} |")
 
     # Worst paths of every unit that fails

@@ -7,11 +7,25 @@ source syn/asap7.tcl
 # The platform's cells carry timing groups on output ports, harmless here
 suppress_msg 1212
 
+# Repeated modules timed earlier, which this unit takes as timing models
+set models {}
+if {[info exists ::env(ABX_MODELS)]} { set models $::env(ABX_MODELS) }
+set model_lefs {}
+set model_libs {}
+foreach model $models {
+  lappend model_lefs $out/timing/$model.lef
+  lappend model_libs $out/timing/$model.lib
+}
+
 # Read the cell views, the libraries and the unit as its own top
 read_lef $tech_lef
-foreach lef [concat $std_lefs $macro_lefs] { read_lef $lef }
-foreach lib [concat $std_libs $macro_libs] { read_liberty $lib }
-read_verilog $out/abx_top.v
+foreach lef [concat $std_lefs $macro_lefs $model_lefs] { read_lef $lef }
+foreach lib [concat $std_libs $macro_libs $model_libs] { read_liberty $lib }
+if {$models eq ""} {
+  read_verilog $out/abx_top.v
+} else {
+  read_verilog $out/timing/abx_top_models.v
+}
 link_design $module
 read_sdc syn/abx.sdc
 source $platform_dir/setRC.tcl
@@ -29,6 +43,38 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/timi
 
 # Keep the buffered unit for the timing of the whole design
 write_verilog $out/timing/$unit.v
+
+# Write a repeated module's timing model and a bare abstract view of it, so
+# that the unit around it is timed without flattening every copy. The model
+# holds the boundary arcs only, and the paths inside are timed here.
+if {[info exists ::env(ABX_MODEL)] && $::env(ABX_MODEL)} {
+  write_timing_model -library_name $module -cell_name $module $out/timing/$module.lib
+  set area 0.0
+  foreach inst [[ord::get_db_block] getInsts] {
+    set master [$inst getMaster]
+    set area [expr {$area + [$master getWidth] * [$master getHeight] / 1e6}]
+  }
+  set side [format %.3f [expr {max(sqrt($area), 1.0)}]]
+  set lef [open $out/timing/$module.lef w]
+  puts $lef "VERSION 5.7 ;\nBUSBITCHARS \"\[\]\" ;\nMACRO $module\n  CLASS BLOCK ;"
+  puts $lef "  ORIGIN 0 0 ;\n  SIZE $side BY $side ;"
+  # Place the pins in rows of a 48 nm grid
+  set pitch 0.048
+  set row_pins [expr {max(int($side / $pitch), 1)}]
+  set offset 0
+  foreach port [concat [all_inputs] [all_outputs]] {
+    set name [get_full_name $port]
+    set direction [expr {[get_property $port direction] eq "input" ? "INPUT" : "OUTPUT"}]
+    set x [format %.3f [expr {($offset % $row_pins) * $pitch}]]
+    set y [format %.3f [expr {($offset / $row_pins) * $pitch}]]
+    puts $lef "  PIN $name\n    DIRECTION $direction ;\n    USE SIGNAL ;\n    PORT\n      LAYER M4 ;"
+    puts $lef "        RECT $x $y [format %.3f [expr {$x + 0.024}]] [format %.3f [expr {$y + 0.024}]] ;"
+    puts $lef "    END\n  END $name"
+    incr offset
+  }
+  puts $lef "END $module\nEND LIBRARY"
+  close $lef
+}
 
 # Name a flop pin by the register it holds
 proc register_name {pin_name} {

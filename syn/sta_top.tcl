@@ -13,8 +13,10 @@ puts $top [string range $text $first [expr {$last + 10}]]
 close $top
 unset text
 
-# Read the libraries, each buffered unit and the top
+# Read the libraries with the timing models of the repeated modules, each
+# buffered unit and the top
 foreach lib [concat $std_libs $macro_libs] { read_liberty $lib }
+foreach model $::env(ABX_MODELS) { read_liberty $out/timing/$model.lib }
 set units [open $out/units.txt]
 foreach line [split [read $units] "\n"] {
   if {[llength $line] != 2} { continue }
