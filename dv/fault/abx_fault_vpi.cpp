@@ -23,9 +23,10 @@ std::vector<Flop> flops;
 std::set<std::string> seen_scopes;
 uint64_t total_bits = 0;
 
+// Registers by their suffix, and the storage of the flop FIFO
 bool is_register_name(const char* name) {
   size_t length = std::strlen(name);
-  return length > 2 && std::strcmp(name + length - 2, "_r") == 0;
+  return (length > 2 && std::strcmp(name + length - 2, "_r") == 0) || std::strcmp(name, "mem") == 0;
 }
 
 void add_flop(vpiHandle handle) {

@@ -14,6 +14,8 @@ usage: dv/fault/campaign.sh [options] [OUT_DIR]
   -T SEC    wall-clock limit per simulation (default 86400)
   -a LIST   also run the tests of LIST on the same testbench
   -r        reuse the built testbench
+
+ABX_FAULT_FLAGS adds Verilator arguments to the build.
 USAGE
 }
 
@@ -71,6 +73,7 @@ cat "$out"/logs/*.log 2>/dev/null | awk '
     for (i = 1; i <= NF; i++) if ($i ~ /^UPSET_/) kind = $i
     count[kind]++
     n++
+    if ($0 ~ / after the job returned/) late++
     if (kind ~ /MISSED/) { sub(/^\[[0-9]+\] /, ""); print "MISS " $0 }
   }
   END {
@@ -80,6 +83,7 @@ cat "$out"/logs/*.log 2>/dev/null | awk '
     missed = count["UPSET_MISSED_WRONG"] + count["UPSET_MISSED_HANG"]
     printf "campaign: %d upsets finished: %d without effect, %d corrected, %d detected, %d failed with another status, %d missed with a wrong result, %d hung\n",
       n, count["UPSET_NO_EFFECT"], count["UPSET_CORRECTED"], count["UPSET_DETECTED"], count["UPSET_FAILED_OTHER"], count["UPSET_MISSED_WRONG"], count["UPSET_MISSED_HANG"]
+    if (late) printf "campaign: %d upsets landed after their job had returned\n", late
     printf "campaign: detected or corrected %.2f %% of %d upsets with an effect and %.2f %% of all %d, not missed %.2f %% of all, target 99 %%\n",
       effect ? 100 * caught / effect : 100, effect, 100 * caught / n, n, 100 * (n - missed) / n
   }' | tee "$out/summary.txt"

@@ -66,6 +66,9 @@ task automatic test_top_scrub_idle_line();
   int addr = $urandom % SPAD_BANK_LINES;
   int bits[$] = '{$urandom % 72};
   longint unsigned sweep = longint'(abx_cfg_pkg::SPAD_BYTES / SPAD_LINE_BYTES) * 16;
+  longint unsigned limit = sweep + sweep / 4;
+  longint unsigned poll = sweep / 128;
+  longint unsigned start;
   logic [71:0] original;
   logic [71:0] repaired;
   bit [31:0] corrected;
@@ -82,10 +85,27 @@ task automatic test_top_scrub_idle_line();
   spad_corrupt(0, bank, word, addr, bits);
   $display("[%0t] flipped bit %0d of bank %0d codeword %0d line %0d, sweep %0d cycles", $time,
            bits[0], bank, word, addr, sweep);
-  wait_cycles(int'(sweep + sweep / 4));
-  read_ecc(corrected, uncorrectable);
-  spad_read_word(bank, word, addr, repaired);
-  axil.read32(16'(ABX_SCRUB_COUNT), sweeps_after);
+
+  // Poll until the repair, its count and a sweep end are all seen, for at most a sweep
+  // and a quarter. The counters clear on read, so the polls add them up.
+  start = cycle;
+  corrected = 0;
+  uncorrectable = 0;
+  do begin
+    bit [31:0] corrected_now;
+    bit [31:0] uncorrectable_now;
+    longint unsigned left;
+    left = limit - (cycle - start);
+    wait_cycles(int'(left < poll ? left : poll));
+    read_ecc(corrected_now, uncorrectable_now);
+    corrected += corrected_now;
+    uncorrectable += uncorrectable_now;
+    spad_read_word(bank, word, addr, repaired);
+    axil.read32(16'(ABX_SCRUB_COUNT), sweeps_after);
+  end while (cycle - start < limit &&
+             !(corrected != 0 && repaired === original && sweeps_after != sweeps_before));
+  $display("[%0t] polled for %0d cycles: %0d corrected, SCRUB_COUNT %0d to %0d", $time,
+           cycle - start, corrected, sweeps_before, sweeps_after);
   abx_tb_report::check(corrected == 1, $sformatf("ECC_CORRECTED %0d, expected 1", corrected));
   abx_tb_report::check(uncorrectable == 0, $sformatf("ECC_UNCORRECTABLE %0d", uncorrectable));
   abx_tb_report::check(repaired === original, $sformatf("codeword %h not repaired to %h", repaired, original));

@@ -26,7 +26,11 @@ typedef struct {
   int flop;
   int bit_index;
   longint unsigned offset;
+  longint unsigned cycle;
+  bit late;
+  int since_reset;
   int unsigned in_format;
+  bit [1:0] layout;
   upset_class_e kind;
   bit [7:0] code;
   bit [7:0] detail;
@@ -150,6 +154,32 @@ function automatic abx_job upset_job(int unsigned index, int unsigned in_format)
   return job;
 endfunction
 
+// Campaign job: one pass over every cell of the array, the smallest job that
+// keeps the whole array, the feeder and the accumulator busy. INT4 packs two K
+// to a cycle, so it gets twice the K for a pass of the same length. Only the
+// data, pitches, layout and post-processing change from one upset to the next,
+// so the upset window of each format and layout is measured once.
+localparam int unsigned CAMPAIGN_K = 32;
+
+function automatic abx_job campaign_job(int unsigned index, int unsigned in_format,
+                                        int unsigned layout);
+  abx_job job = gemm_job(
+      $sformatf(
+          "upset_%0d", index
+      ),
+      abx_cfg_pkg::ARRAY_ROWS,
+      abx_cfg_pkg::ARRAY_COLS,
+      in_format == ABX_IN_INT4 ? 2 * CAMPAIGN_K : CAMPAIGN_K,
+      in_format,
+      ABX_OUT_INT32
+  );
+  job.cmd.a_transposed = layout[0];
+  job.cmd.b_transposed = layout[1];
+  if ($urandom % 2) random_post(job.cmd);
+  place_operands(job, $urandom % 4 * 2, $urandom % 4 * 2);
+  return job;
+endfunction
+
 // Bytes of D and status that differ from the model, without raising errors
 function automatic int unsigned wrong_bytes(abx_job job);
   int unsigned count = 0;
@@ -178,46 +208,69 @@ task automatic wait_single(abx_job job, longint unsigned timeout, output bit ret
   for (int i = 0; i < 16; i++) job.status[i] = u_mem.store.read8(job.status_addr + i);
 endtask
 
-// Run one job with one upset and classify what it did. An upset drawn for a time
-// after the job has returned is redrawn inside the job's measured duration.
-task automatic run_upset(int unsigned index, bit [63:0] draw, longint unsigned span,
-                         int unsigned job_seed, output upset_t record);
+// Run one job with one upset and classify what it did, on a block reset just
+// before or on the block as the job before left it
+task automatic run_upset(int unsigned index, bit [63:0] draw, longint unsigned window,
+                         longint unsigned timeout, int unsigned job_seed, bit reset_first,
+                         output upset_t record);
   abx_job job;
+  abx_job returned_jobs[$];
+  bit seen;
   bit returned;
+  longint unsigned start;
+  int unsigned from;
+  bit [31:0] csum_before;
+  bit [31:0] retries_before;
+  abx_tb_report::clear();
   record.index = index;
   record.in_format = draw[0] ? ABX_IN_INT4 : ABX_IN_INT8;
+  record.layout = draw[2:1];
 `ifdef ABX_TB_FAULT
   record.flop = abx_fault_locate(longint'(draw[63:16] % 48'(fault_bits)), record.bit_index);
 `endif
-  record.offset = draw[15:1] % span;
-  for (int attempt = 0; attempt < 2; attempt++) begin
-    bit seen;
-    int unsigned from;
-    longint unsigned start;
-    fresh_block();
-    void'($urandom(job_seed));
-    job = upset_job(index, record.in_format);
-    from = u_mem.log.reads.size();
-    rings[0].build(job);
-    rings[0].post(job);
-    rings[0].notify();
+  record.offset = longint'(draw[15:3]) * window / 8192;
+  if (reset_first) fresh_block();
+  axil.read32(16'(ABX_CSUM_MISMATCH), csum_before);
+  axil.read32(16'(ABX_TILE_RETRY), retries_before);
+  void'($urandom(job_seed));
+  job = campaign_job(index, record.in_format, record.layout);
+  from = u_mem.log.reads.size();
+  rings[0].build(job);
+  rings[0].post(job);
+  rings[0].notify();
 
-    // Count the offset from the job's first operand read
-    wait_operand_read(0, from, 200_000, seen);
-    start = cycle;
-    returned = 0;
-    while (cycle - start < record.offset && !returned) begin
-      wait_cycles(1);
-      returned = u_mem.store.read16(rings[0].geom.used_idx_addr()) != 0;
-    end
-    if (!returned) break;
-    record.offset = record.offset % (cycle - start);
+  // Count the offset from the job's first operand read
+  wait_operand_read(0, from, 200_000, seen);
+  if (!seen) abx_tb_report::error($sformatf("%s read no operand before its upset", job.name));
+  start = cycle;
+  returned = 0;
+  while (cycle - start < record.offset && !returned) begin
+    wait_cycles(1);
+    returned = u_mem.store.read16(rings[0].geom.used_idx_addr()) != 16'(rings[0].used_seen);
   end
+  record.late = returned;
+  record.cycle = cycle;
   upset(record.flop, record.bit_index);
-  wait_single(job, 20 * span + 50_000, returned);
+  wait_single(job, timeout, returned);
 
+  // Check a job that reports OK against the model, and free the descriptors of
+  // one that failed without raising errors. The scoreboard accepts a retry
+  // here, because the upset is an injected fault.
+  scoreboard.expect_no_retry = 0;
+  if (returned && job.status[0] == ABX_ST_OK) void'(collect_returns(rings[0], 0, returned_jobs));
+  else if (returned) begin
+    void'(rings[0].pending.pop_front());
+    foreach (job.desc_index[i]) begin
+      rings[0].desc_busy[job.desc_index[i]] = 0;
+      rings[0].desc_free++;
+    end
+    rings[0].used_seen++;
+  end
+  scoreboard.expect_no_retry = 1;
   axil.read32(16'(ABX_CSUM_MISMATCH), record.csum);
   axil.read32(16'(ABX_TILE_RETRY), record.retries);
+  record.csum -= csum_before;
+  record.retries -= retries_before;
   record.code = job.status[0];
   record.detail = job.status[1];
   record.wrong_bytes = 0;
@@ -227,61 +280,122 @@ task automatic run_upset(int unsigned index, bit [63:0] draw, longint unsigned s
   else if (job.status[0] != ABX_ST_OK) record.kind = UPSET_FAILED_OTHER;
   else begin
     record.wrong_bytes = wrong_bytes(job);
-    if (record.wrong_bytes != 0) record.kind = UPSET_MISSED_WRONG;
+    if (record.wrong_bytes != 0 || abx_tb_report::errors != 0) record.kind = UPSET_MISSED_WRONG;
     else if (record.csum != 0 || record.retries != 0) record.kind = UPSET_CORRECTED;
     else record.kind = UPSET_NO_EFFECT;
   end
 endtask
 
 function automatic string upset_text(upset_t record);
+  string late = "";
+  string block = "";
+  if (record.late) late = " after the job returned";
+  if (record.kind != UPSET_NO_EFFECT && record.since_reset >= 0)
+    block = $sformatf(", no reset since upset %0d", record.since_reset);
   return $sformatf(
-      "upset %0d %s bit %0d at operand cycle %0d, %s: %s code %h detail %h csum %0d retries %0d wrong bytes %0d",
+      "upset %0d %s bit %0d at cycle %0d, operand cycle %0d%s, %s %s: %s code %h detail %h csum %0d retries %0d wrong bytes %0d%s",
       record.index,
       flop_name(record.flop),
       record.bit_index,
+      record.cycle,
       record.offset,
+      late,
       format_name(record.in_format),
+      layout_name(record.layout),
       record.kind.name(),
       record.code,
       record.detail,
       record.csum,
       record.retries,
-      record.wrong_bytes
+      record.wrong_bytes,
+      block
   );
 endfunction
 
-// Upsets FIRST to FIRST + COUNT - 1 of the campaign seeded by FAULT_SEED
+function automatic string layout_name(bit [1:0] layout);
+  return {layout[0] ? "At" : "An", layout[1] ? " Bt" : " Bn"};
+endfunction
+
+// Upset window and duration of a clean campaign job of one format and layout.
+// The window runs from the first operand read to the last D write, after which
+// the array, feeder and accumulator hold none of the job's data.
+task automatic campaign_window(int unsigned campaign_seed, int unsigned format, int unsigned layout,
+                               output longint unsigned window, output longint unsigned duration);
+  int unsigned in_format = format == 0 ? ABX_IN_INT8 : ABX_IN_INT4;
+  longint unsigned first_write;
+  abx_job job;
+  fresh_block();
+  void'($urandom(campaign_seed + 8 * format + layout));
+  job = campaign_job(1_000_000 + 4 * format + layout, in_format, layout);
+  measure_window(job, first_write, window, duration);
+  $display("[%0t] campaign window %s %s: %0d cycles to the first D write, %0d to the last, %0d to the return",
+           $time, format_name(in_format), layout_name(2'(layout)), first_write, window, duration);
+endtask
+
+// Upsets FIRST to FIRST + COUNT - 1 of the campaign seeded by FAULT_SEED. A job
+// that has not returned within FAULT_HANG times a clean job of its format and
+// layout is a hang. Each window is measured when an upset first needs it.
+// The block is reset only after a job that did not return OK and exact, because
+// the scratchpad clear after a reset costs more cycles than the job itself. An
+// upset with an effect on a block not reset before its job names the first
+// upset since the last reset, since a wrong value left by an earlier upset
+// could have caused it.
 task automatic test_fault_campaign();
   int unsigned first = 0;
   int unsigned count = 50;
   int unsigned campaign_seed = 2026;
-  longint unsigned span = 6000;
+  int unsigned hang_factor = 8;
+  longint unsigned window[2][4];
+  longint unsigned duration[2][4];
   int unsigned tally[upset_class_e];
   int unsigned effect;
   int unsigned caught;
+  int unsigned late = 0;
+  bit reset_first = 1;
+  bit clean = 1;
+  int unsigned first_since_reset = 0;
   upset_t records[$];
   void'($value$plusargs("FAULT_FIRST=%d", first));
   void'($value$plusargs("FAULT_COUNT=%d", count));
   void'($value$plusargs("FAULT_SEED=%d", campaign_seed));
-  void'($value$plusargs("FAULT_SPAN=%d", span));
+  void'($value$plusargs("FAULT_HANG=%d", hang_factor));
   build_env();
   dut_memory();
   if (!fault_setup()) return;
   for (int k = 0; k < 6; k++) tally[upset_class_e'(k)] = 0;
+  window = '{default: 0};
+
+  // Answer host memory quickly, so that a job's cycles go to the units under test
+  u_mem.cfg.read_latency_max  = 8;
+  u_mem.cfg.write_latency_max = 8;
 
   for (int unsigned i = first; i < first + count; i++) begin
     upset_t record;
     bit [63:0] draw;
-    int unsigned errors_before = abx_tb_report::errors;
+    int unsigned job_seed;
+    longint unsigned timeout;
     // Draw each upset from its own number, so ranges split across runs are disjoint
     void'($urandom(campaign_seed * 1_000_003 + i));
     draw = {$urandom, $urandom};
-    run_upset(i, draw, span, $urandom, record);
-    if (abx_tb_report::errors != errors_before && record.kind != UPSET_MISSED_HANG &&
-        record.kind != UPSET_MISSED_WRONG && record.code == ABX_ST_OK)
-      record.kind = UPSET_MISSED_WRONG;
+    job_seed = $urandom;
+    if (window[draw[0]][draw[2:1]] == 0) begin
+      campaign_window(campaign_seed, draw[0], draw[2:1], window[draw[0]][draw[2:1]],
+                      duration[draw[0]][draw[2:1]]);
+      if (abx_tb_report::errors != 0) return;
+      clean = 1;
+    end
+    if (reset_first) clean = 1;
+    timeout = hang_factor * duration[draw[0]][draw[2:1]] + 10_000;
+    run_upset(i, draw, window[draw[0]][draw[2:1]], timeout, job_seed, reset_first, record);
+
+    // Note the first upset since the block was last reset
+    record.since_reset = clean ? -1 : first_since_reset;
+    if (clean) first_since_reset = i;
+    clean = 0;
+    reset_first = record.kind != UPSET_NO_EFFECT && record.kind != UPSET_CORRECTED;
     abx_tb_report::clear();
     tally[record.kind]++;
+    if (record.late) late++;
     records.push_back(record);
     $display("[%0t] %s", $time, upset_text(record));
   end
@@ -293,12 +407,11 @@ task automatic test_fault_campaign();
   if (records[i].kind == UPSET_MISSED_WRONG || records[i].kind == UPSET_MISSED_HANG)
     $display("MISS %s", upset_text(records[i]));
   $display(
-      "CAMPAIGN upsets %0d no_effect %0d corrected %0d detected %0d failed_other %0d missed_wrong %0d missed_hang %0d",
+      "CAMPAIGN upsets %0d no_effect %0d corrected %0d detected %0d failed_other %0d missed_wrong %0d missed_hang %0d late %0d",
       count, tally[UPSET_NO_EFFECT], tally[UPSET_CORRECTED], tally[UPSET_DETECTED],
-      tally[UPSET_FAILED_OTHER], tally[UPSET_MISSED_WRONG], tally[UPSET_MISSED_HANG]);
+      tally[UPSET_FAILED_OTHER], tally[UPSET_MISSED_WRONG], tally[UPSET_MISSED_HANG], late);
   $display("CAMPAIGN detected or corrected: %0.2f %% of %0d upsets with an effect, %0.2f %% of all",
-           effect == 0 ? 100.0 : 100.0 * caught / effect, effect,
-           100.0 * (count - tally[UPSET_MISSED_WRONG] - tally[UPSET_MISSED_HANG]) / count);
+           effect == 0 ? 100.0 : 100.0 * caught / effect, effect, 100.0 * caught / count);
   if (tally[UPSET_MISSED_WRONG] + tally[UPSET_MISSED_HANG] > 0)
     abx_tb_report::error($sformatf("%0d of %0d upsets missed",
                                    tally[UPSET_MISSED_WRONG] + tally[UPSET_MISSED_HANG], count));
@@ -364,38 +477,49 @@ task automatic check_reliability(abx_job job, bit [31:0] want_csum, bit [31:0] w
         ));
 endtask
 
-// Cycles from the first operand read to the first D write of a middle-sized job
-// without an upset. The retry test draws its upset time from this window, so that
-// the upset lands while a job computes however fast the block runs.
-task automatic upset_window(output longint unsigned window);
-  abx_job job;
+// Cycles from the first operand read to the first and the last D write and to
+// the return of a job run alone on a fresh block without an upset, checked
+// against the model
+task automatic measure_window(abx_job job, output longint unsigned first_write,
+                              output longint unsigned last_write, output longint unsigned duration);
   abx_job returned[$];
   bit seen;
-  int unsigned reads_from;
-  int unsigned writes_from;
   longint unsigned start;
+  rings[0].build(job);
+  rings[0].post(job);
+  rings[0].notify();
+  wait_operand_read(0, 0, 200_000, seen);
+  start = cycle;
+  drain_returns(rings[0], 0, returned, 400_000);
+  duration = cycle - start;
+
+  // Take the earliest and the latest D write of the job
+  first_write = 0;
+  last_write = 0;
+  for (int unsigned i = 0; i < u_mem.log.writes.size(); i++) begin
+    abx_axi_wlog write = u_mem.log.writes[i];
+    if (write.id != NUM_QUEUES || write.aw_cycle < start) continue;
+    if (first_write == 0 || write.aw_cycle - start < first_write)
+      first_write = write.aw_cycle - start;
+    if (write.aw_cycle - start > last_write) last_write = write.aw_cycle - start;
+  end
+  abx_tb_report::check(seen && first_write != 0, $sformatf("%s read no operand or wrote no D",
+                                                           job.name));
+  if (first_write < 64) first_write = 64;
+  if (last_write < first_write) last_write = first_write;
+endtask
+
+// Window of a middle-sized job. The retry test draws its upset time from it, so
+// that the upset lands while a job computes however fast the block runs.
+task automatic upset_window(output longint unsigned window);
+  abx_job job;
+  longint unsigned last_write;
+  longint unsigned duration;
   fresh_block();
   job = gemm_job("window", abx_cfg_pkg::ARRAY_ROWS + abx_cfg_pkg::ARRAY_ROWS / 2,
                  abx_cfg_pkg::ARRAY_COLS, 56);
   place_operands(job);
-  reads_from = u_mem.log.reads.size();
-  writes_from = u_mem.log.writes.size();
-  rings[0].build(job);
-  rings[0].post(job);
-  rings[0].notify();
-  wait_operand_read(0, reads_from, 200_000, seen);
-  start = cycle;
-  drain_returns(rings[0], 0, returned, 400_000);
-
-  // Take the earliest D write of the job
-  window = 0;
-  for (int unsigned i = writes_from; i < u_mem.log.writes.size(); i++) begin
-    abx_axi_wlog write = u_mem.log.writes[i];
-    if (write.id != NUM_QUEUES || write.aw_cycle < start) continue;
-    if (window == 0 || write.aw_cycle - start < window) window = write.aw_cycle - start;
-  end
-  abx_tb_report::check(seen && window != 0, "the window job read no operand or wrote no D");
-  if (window < 64) window = 64;
+  measure_window(job, window, last_write, duration);
   $display("[%0t] upset window: %0d cycles from the first operand read to the first D write",
            $time, window);
 endtask
