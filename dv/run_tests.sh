@@ -20,8 +20,9 @@ BUILD is small, server or edge.
   -n        skip the build and reuse the folder's binary
 
 ABX_VFLAGS adds Verilator arguments to the build, ABX_COV_DIR names a folder
-for each test's coverage data, and ABX_HIER=1 builds the repeated cells as
-hierarchical blocks (dv/tb/abx_tb.vlt).
+for each test's coverage data, ABX_HIER=1 builds the repeated cells as
+hierarchical blocks (dv/tb/abx_tb.vlt), and ABX_SERVER_LOCK names a lock file
+that a server build holds.
 USAGE
 }
 
@@ -174,12 +175,16 @@ if [ $skip_build -eq 0 ]; then
   hier_args=()
   [ "${ABX_HIER:-0}" = 1 ] && hier_args=(--hierarchical dv/tb/abx_tb.vlt)
   [[ " ${extra_args[*]} " == *" +define+ABX_TB_FAULT "* ]] && hier_args=()
+  # Build the server testbench under a lock when asked, because two of its builds
+  # side by side can exhaust a shared machine's memory
+  lock=()
+  [ "$build" = server ] && [ -n "${ABX_SERVER_LOCK:-}" ] && lock=(flock "$ABX_SERVER_LOCK")
   echo "building $build testbench from $filelist into $outdir"
   start=$(date +%s)
   # The testbench is behavioural code outside the RTL lint rules, so its lint and
   # style warnings are off here; the lint target covers the RTL.
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
+  if ! "${lock[@]}" verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
       $speed_flags ${ABX_VFLAGS:-} \
       -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \

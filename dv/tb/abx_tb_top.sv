@@ -382,6 +382,7 @@ module abx_tb_top;
   `include "abx_tb_tests_ras.svh"
   `include "abx_tb_tests_ecc.svh"
   `include "abx_tb_tests_corner.svh"
+  `include "abx_tb_tests_limits.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -489,6 +490,9 @@ module abx_tb_top;
   `ABX_TB_TEST(top_log_stray_flood)
   `ABX_TB_TEST(top_irq_ack_race)
   `ABX_TB_TEST(top_port_limits)
+  `ABX_TB_TEST(top_port_read_limit)
+  `ABX_TB_TEST(top_port_write_limit)
+  `ABX_TB_TEST(top_tile_parity_writeback)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
