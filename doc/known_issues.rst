@@ -20,6 +20,14 @@ Failing tests
        fourth (A not transposed, B transposed) comes out above the peak in
        some runs, which the test now counts as a failure because such a span
        difference is not array time (see Targets).
+   * - fault_campaign (the 50-upset sample of suite fault_small, and the
+       upset runs of ``make coverage``)
+     - The sample now also draws from library flops inside the array,
+       accumulator and feeder, among them the accumulator's lane stash FIFOs,
+       which carry no protection. With seed 2026 an upset of a stash write
+       pointer leaves a later job waiting for ever, and an upset column field
+       can fold a value into the wrong column with the row sum unchanged (see
+       Weaknesses).
    * - coverage (``make coverage``)
      - 4 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps (reached only by
@@ -38,27 +46,40 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
-     - Missed after two attempts. Edge build, each unit buffered and timed on
-       its own with the port delays of the constraints at its boundary
-       (``make synth BUILD=edge``): worst slack -933 ps (ring), then cmpl
-       -747, post -551, acc -520, feed -398, rdma -383, wdma -274 and ras
-       -29 ps. seq, spad and csr pass, and the MAC cell (+728 ps) and check
-       cell (+38 ps) pass on their own. That table was taken on the RTL
-       before this tree's changes to post, rdma, wdma and acc, which were
-       made to shorten those paths (the post lane alone went from -551 to
-       -113 ps and rdma from -383 to -297 ps) and have not been timed in the
-       whole build. The array as a whole and the buffered units together
-       have not been timed. The server build has not finished synthesis: Yosys
-       spent over an hour in memory optimization and was stopped.
+     - Missed after two attempts. Server build, each unit buffered and timed
+       on its own with the port delays of the constraints at its boundary
+       (``make synth BUILD=server``): rdma -398.8 ps (from the abort input,
+       which is a register output in ras, so the input delay is likely
+       pessimistic), wdma -322.7 ps (row address add), csr -92.7 ps (log
+       counter from its input) and ring -26.1 ps (avail.idx check to the
+       fetch count). The MAC cell alone misses by 74.2 ps and the check cell
+       by 332.7 ps, the accumulator lane alone by 821.5 ps (converter
+       normalization) and the post lane alone by 186.0 ps. The failing
+       register-to-register paths that were read are ripple-carry adders,
+       because Yosys maps adders to a ripple carry by default; a
+       Kogge-Stone map took a 40-bit add from -14 to +614 ps but is not in
+       the flow yet. The accumulator, feeder, post and scratchpad were not
+       timed whole, and the whole design was not timed. The edge table in
+       the README is from older RTL; ring, cmpl and csr timed alone on the
+       edge build now meet the clock (+26.6, +423.4 and +236.7 ps).
    * - 99 % of single-bit upsets detected or corrected
-     - The server campaign of 2,000 upsets (``make campaign``) has not been
-       run. A partial campaign of 1,142 upsets on the small build
-       (``dv/fault/campaign.sh -b small -n 1200``, stopped by its time limit)
-       gave 933 without effect, 197 corrected, 9 detected, 2 wrong results and
-       1 hang, so 98.6 % of the upsets with an effect were detected or
-       corrected. The misses are in the accumulator's unprotected pass record
-       (u_acc.pass_r, two wrong results) and a converter valid flag
-       (s2_valid_r, one hang).
+     - Not met, and the server campaign has not run to its end. It was
+       stopped at the time limit after 1,179 of its 2,000 upsets (``make
+       campaign``, that is ``dv/fault/campaign.sh -b server -n 2000 -j 2``,
+       upsets 0 to 629 and 1,000 to 1,548, on the RTL with the voted
+       accumulator registers but without the voted response tracker): 993
+       without effect, 166 corrected, 18 detected, 2 hangs and no wrong
+       result, so 98.92 % of the 186 upsets with an effect were detected or
+       corrected. The binary predates the fix that lets the campaign's model
+       check accept a retry, so the 166 corrected upsets were logged as
+       wrong results and were counted from their logs (status OK, no wrong
+       byte, the checksum and retry counters raised, and that check's error
+       the only one). Both hangs are upsets of a lane stash FIFO pointer
+       (``g_lane[29].u_lane.u_stash.read_ptr_r`` bit 1 and
+       ``g_lane[49].u_lane.u_stash.write_ptr_r`` bit 3), both on a block that
+       had taken earlier upsets without effect since its last reset. The
+       campaign resets the block only after an upset with an effect, and it
+       names the first upset since that reset beside every effect.
    * - Products a cycle in each format and orientation
      - One more K step, orientations An Bn, At Bn, An Bt and At Bt. Server
        build, K 256 (``make perf``): INT8 1,389, 721, 2,283 and 1,390
@@ -83,11 +104,14 @@ Targets not met or not measured
        than the row length still take one burst each, and joins stop between
        row blocks and between descriptors.
    * - CI within ten minutes
-     - Not met. The complete CI run (lint, elab, test, coverage, formal and
-       mutants side by side) took 3,652 s at the last landing. In the final
-       rehearsal of this tree on the development machine, coverage took
-       3,031 s and the 16 mutant rows 4,455 s (the accumulator rows about 800
-       s each), beside the server testbench's build and runs.
+     - Missed after two attempts (the six targets run side by side, and
+       coverage reuses its build). The best complete CI run took 3,652 s and
+       the last one 4,152 s. The long poles are the server testbench's build
+       and runs, coverage (3,031 s in a rehearsal on the development machine)
+       and the mutant rows, of which the accumulator rows build for about 20
+       minutes each on a loaded machine. Long seeds, the index wraps, the
+       utilization jobs and the server upset tests already run outside CI
+       (``make long``, ``make perf``).
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------
@@ -98,10 +122,18 @@ Weaknesses found by review, probes and unit tests
 
    * - Weakness
      - Detail
-   * - Accumulator registers without protection
-     - The pass record (u_acc.pass_r) and the converters' valid flags carry
-       no parity or voting. The partial small-build campaign found two
-       wrong results and one hang there (see Targets).
+   * - Accumulator state without protection
+     - The accumulator's control registers are voted, but the lane stash
+       FIFOs (``g_lane[*].u_lane.u_stash``) are not. An upset column field in
+       an entry folds a value into the wrong column of its row, which leaves
+       the row sum unchanged, so the result is silently wrong. An upset slot
+       field or pointer can leave a pass waiting. The preload counters
+       (``pre_row_r``, ``pre_out_r``) are not voted either, and an upset there
+       can stop a preload.
+   * - Timing of the voted accumulator registers
+     - Every read of a voted register passes through a majority gate, also
+       on paths into the output-row and scratchpad-address adders. The
+       accumulator has not been synthesized since.
    * - Feeder registers still without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
@@ -113,27 +145,28 @@ Weaknesses found by review, probes and unit tests
        drain is column 0 and the row's next block follows at the minimum
        32-cycle spacing (server build), that next block is marked bad too,
        so one upset can cost two retries or fail the job with a checksum
-       status, but the result is never silent. The array unit test has not
-       been run against a cell that ignores the parity, so it is not shown
-       that this test can fail.
+       status, but the result is never silent. With a copy of the cell that
+       ignores its tag parity, ``dv/unit/array/run.sh`` fails on the small
+       and edge builds, first on the cell's own assertion and, with that
+       assertion removed as well, on the testbench's drain count.
    * - Three tile-buffer slots and very short passes
-     - A 64-cycle INT4 pass on the edge build may still wait for a slot,
-       because a slot's tail (skew, settle, writeback or stream) lasts longer
-       than two such passes. This follows from the slot timing and has not
-       been measured.
+     - A 64-cycle INT4 pass on the edge build waits for a slot, because a
+       slot's tail (skew, settle, writeback or stream) lasts longer than two
+       such passes. The array idles 15.9 % of the time between passes of an
+       INT4 job with one K step of 128, and 5.8 % after a K step of 256. INT8
+       passes of the same job do not wait (``CONFIGS=edge
+       dv/unit/acc/run.sh``, slot test).
    * - Faulted-queue idle figure
      - On the edge and server builds top_fault_isolation_figures prints a
        negative idle time for the faulted queue (-190 and -223 cycles),
        because its last used.idx B response comes before the last response to
        its own dead reads. The test counts the queue as idle at that response.
    * - Server simulation speed
-     - The flat server testbench runs at about 160 cycles per CPU-second,
-       because Verilator emits the MAC cell's code once per instance. The
-       hierarchical build (``ABX_HIER=1``) compiles each repeated cell once and
-       built the server testbench in 795 s under a full CI load, but in one of
-       two CI runs its parallel make entered the post lane's folder before the
-       makefile was written and the small build failed, so it is off by
-       default. Its run speed has not been measured.
+     - The flat server testbench runs at about 215 cycles a second, because
+       Verilator emits the MAC cell's code once per instance. The hierarchical
+       build (``ABX_HIER=1``) compiles each repeated cell once, but it ran
+       top_fp_drain_spacing at 44 cycles a second against 215 for the flat
+       build, started side by side, so it stays off by default.
    * - Scrubber and unowned double-bit errors
      - A double-bit codeword that no job owns is counted again on every sweep
        until something writes over it. This is the specified behaviour.
@@ -149,16 +182,13 @@ Weaknesses found by review, probes and unit tests
 Features and sign-off steps not yet built
 -----------------------------------------
 
-- Mutants (deliberate test bugs, ``dv/mutants/mutants.tsv``): 19 of the 30
-  rows have a verdict, recorded at the end of the table. 17 are killed and 16
-  of those run in CI after a check that every row's line is in the tree; m31
-  (killed when tb_post reached its time limit) and m33 (waived as equivalent,
-  the negated product term of the edge build's integer path is always zero)
-  do not. m21 (the sign bit of a four-bit decode in the array package)
-  survives tb_array and has no killing test yet. m29 hangs tb_acc and its
-  unoptimized build reached the wall-clock limit before the testbench's own
-  time limit, so it has no verdict. m08 and m13 were stopped unfinished, and
-  m11, m14, m15, m20, m24, m25, m30 and m32 have not run.
+- Mutants (deliberate test bugs, ``dv/mutants/mutants.tsv``): every row has
+  a verdict, recorded at the end of the table. 29 are killed and run in CI,
+  and m33 is waived as equivalent (the negated product term of the edge
+  build's integer path is always zero). m21 is killed by the feeder
+  testbench, because the four-bit decode it changes feeds only the B row
+  sums of the check column. m29 and m31 are killed by their testbench's own
+  time limit.
 - Coverage is measured on the small build only. The edge build's branches
   without FP are not counted, and CMD_INVALID detail 3 has no cover point
   because the small build accepts every format.
@@ -167,13 +197,16 @@ Features and sign-off steps not yet built
   the four-queue completion harness is run in Verilator only.
 - ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
   synthesized netlist have not been run.
-- The server upset campaign (``make campaign``) has not been run.
+- The server upset campaign (``make campaign``) has not run to its end (see
+  Targets). The upset tests of ``dv/tests/fault_server.list`` pass on the
+  server build, but they run in ``make long`` and not in CI, because the
+  server fault-injection testbench takes 22 to 36 minutes to build.
 - Of the 27 tests of the reduced build that run on the server build only in
-  ``make long`` (``dv/tests/server_long.list``), 13 have run on the server build
-  and passed (top_int8_transpose, top_ring_malformed, top_disable_mid_job,
-  top_enable_acts_as_doorbell, top_error_log, top_operand_read_error,
-  top_dwrite_error, top_queue_reset_mid_job, top_queue_reset_tile_store,
-  top_doorbell_during_reset, top_reset_block_alone, top_budget_expiry,
-  top_four_bit_padding). top_int8_multi_super and top_scrub_idle_line were
-  stopped without a verdict, and the other 12 pass on the small and edge
-  builds but have not run on the server build.
+  ``make long`` (``dv/tests/server_long.list``), 26 have run on the server
+  build and passed, on the RTL before the voted accumulator registers and the
+  registered ring configuration. top_port_limits has no verdict there: it
+  needs about 2.5 million cycles (three to four hours) and showed no error in
+  the 600,000 cycles it ran. The polling version of top_scrub_idle_line has
+  not run on the server build (the version before it passed, 328,757
+  cycles), and top_port_read_limit and top_port_write_limit, added to the
+  list later, have not run there either.

@@ -57,17 +57,17 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the server, edge and small builds (waivers with reasons in `rtl/lint/abx.vlt`) | yes |
 | `make elab` | Yosys `read_slang` on each build, failing on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`). The MAC cell and the post lane are checked once on their own and stand as blackboxes in the whole design. | yes |
 | `make test` | the `test` group of `dv/suites.list`: the C reference model with its NumPy and ml-dtypes checks, the unit testbenches, the top-level lists of the small, edge and server builds, and a 50-upset sample of the upset campaign on the small build; it ends with `N passed, N failed` | yes |
-| `make long` | long seeds, the 65,600-job used.idx wrap, the avail.idx wrap and the full-size MXFP4 super-tile (`dv/tests/small_long.list`, `dv/tests/server_long.list`) | no |
+| `make long` | long seeds, the 65,600-job used.idx wrap, the avail.idx wrap, the full-size MXFP4 super-tile and the small-build tests on the server build (`dv/tests/small_long.list`, `dv/tests/server_long.list`), and the upset tests with four campaign upsets on the server build (`dv/tests/fault_server.list`) | no |
 | `make perf` | the performance targets on the server build (`dv/tests/server_perf.list`) | no |
 | `make campaign` | the register upset campaign on the server build (`dv/fault/campaign.sh`, 2,000 upsets by default) | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points (`dv/cov/`), from the small-build top-level list, the upset tests and the unit testbenches; fails below 90 % or on a missed cover point | yes |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the test named in its row | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` and a Verilator run of each harness with its concurrent assertions | yes |
-| `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept, then `make sta`; also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
-| `make sta BUILD=server\|edge [UNITS=...]` | timing of an existing netlist at the slow corner: each unit is buffered by OpenROAD's `repair_design` and timed on its own with the port delays of the constraints at its boundary, then the buffered units are timed together with OpenSTA (`sta`) | no |
+| `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept, one run for the shared modules, one for each unit and one for the top, reusing parts whose sources have not changed; then `make sta`; also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
+| `make sta BUILD=server\|edge [UNITS=...]` | timing of an existing netlist at the slow corner: each unit is buffered by OpenROAD's `repair_design` and timed on its own with the port delays of the constraints at its boundary, the MAC and check cells alone with the array timed on their timing models, then the buffered units are timed together with OpenSTA (`sta`) | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default because its parallel make once failed to find a block's makefile.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default, because it ran the server testbench about five times slower than the flat build.
 
 ## Measured results
 
@@ -79,22 +79,48 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | -7 cycles: one job spans 14,394 cycles and two jobs 22,579, so the second job adds 8,185 cycles for its 8,192 cycles of passes. With two accumulator slots, before the third, the gap was 1,839 cycles. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
-| Upset campaign, small build | 50 upsets in INT8 and INT4 jobs: 42 without effect, 8 corrected, none missed. A partial run of 1,142 upsets: 933 without effect, 197 corrected, 9 detected, 2 wrong results and 1 hang (98.6 % of those with an effect detected or corrected, target 99 %). The server campaign has not been run. The directed upset tests of `dv/tests/fault_small.list` pass. | `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`); `dv/fault/campaign.sh -b small -n 1200` |
+| Upset campaign, small build, voted accumulator registers | 300 upsets in INT8 and INT4 jobs (seed 7): 251 without effect, 48 corrected, 1 detected, none missed, so every upset with an effect was detected or corrected. Before the accumulator's registers were voted, a partial run of 1,142 upsets (seed 2026) left 2 wrong results and 1 hang there (98.6 %). The directed upset tests of `dv/tests/fault_small.list` pass. | `dv/fault/campaign.sh -b small -n 300 -s 7`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
+| Upset campaign, server build | Stopped after 1,179 of 2,000 upsets in INT8 and INT4 jobs: 993 without effect, 166 corrected, 18 detected, 2 hangs (lane stash FIFO pointers), no wrong result; 98.92 % of the 186 upsets with an effect detected or corrected, target 99 %. The upset tests of `dv/tests/fault_server.list` pass on the server build. | `make campaign` (stopped); `make long` (suite fault_server) |
 | Products a cycle for one more K step, orientations An Bn / At Bn / An Bt / At Bt | Server, K 256, two accumulator slots: INT8 1,389 / 721 / 2,283 / 1,390 against 2,048, E4M3 1,545 / 772 / 2,958 / 1,531 against 2,048, MXFP4 1,218 / 743 / 3,125 / 1,170 against 4,096. Edge, K 128, three slots: INT8 308 / 170 / 499 / 316 against 512, INT4 370 / 220 / 1,796 / 379 against 1,024. Figures above the peak show that a span difference is not array time alone. | `make perf` (top_rate_int8, top_rate_e4m3, top_rate_mxfp4); `make test` (top_rate_int8, top_rate_int4 in suite top_edge) |
 | Feeder rate, small build, all four orientations where listed | INT8 one K a cycle, E4M3 one K a cycle, INT4 one K pair a cycle in every orientation, MXFP4 one K pair every other cycle | `dv/unit/feed/run.sh` |
 | Array busy cycles on a 512 x 512 x 1024 INT8 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | 131,072 of 136,217 cycles (96.2 %) | `dv/unit/seq/run.sh` (perf_gemm) |
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.84 beats a cycle (server), 0.88 (edge) | `dv/unit/rdma/run.sh` |
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.584 beats a cycle (server), 0.458 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all ports active | 4.9 to 5.1 lines a cycle, worst wait 23 cycles against a bound of 25 | `dv/unit/spad/run.sh` |
-| Synthesis, edge build, ASAP7 | 1,829,007 cells, 294,638 flops, 391 RAM macros, 406,224 um2; every voter keeps three flops per bit. Worst slack of the units timed on their own after buffering -933 ps (ring) against 1.74 ns; table below. The server build has not finished synthesis. | `make synth BUILD=edge` |
+| Synthesis, server build, ASAP7 | 7,318,560 cells, 1,134,598 flops, 1,585 RAM macros, 1,614,398 um2 in 58.7 minutes of Yosys. Of the units timed whole, the worst slack is -398.8 ps (rdma, from an input port) against 1.74 ns; the accumulator lane alone is at -821.5 ps. Table below. | `make synth BUILD=server` |
+| Synthesis, edge build, ASAP7 | 1,829,007 cells, 294,638 flops, 391 RAM macros, 406,224 um2; every voter keeps three flops per bit. Worst slack of the units timed on their own after buffering -933 ps (ring) against 1.74 ns, on older RTL; table below. | `make synth BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.2 % (924 of 931 points), branches 98.7 % (1,758 of 1,782), 111 of 115 cover points hit, excluded points listed with reasons | `make coverage` |
-| Mutants (deliberate test bugs) | 19 of 30 rows with a verdict: 17 killed, 1 waived as equivalent, 1 surviving (m21); 16 killed rows run in CI | `make mutants` |
+| Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
-| Top-level suites | Small build: 75 tests, all pass. Edge build: 75 tests, 73 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: 41 of 41 pass; 13 of the 27 tests of the server long list have run and passed on it. In the last full run top_needs_reset_isolation failed on the small and edge builds; after the fix to STATUS.ENABLED it passes on both, run with the register and reset tests around it. | `make test` (suites top_small, top_edge, top_server) |
+| Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list, and 26 of the 29 tests of the server long list, have run and passed on it; top_port_limits (about 2.5 million cycles) has no verdict there, and top_port_read_limit and top_port_write_limit have not run there. | `make test` (suites top_small, top_edge, top_server); `make long` (server_long) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
+### Synthesis of the server build
+
+Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Each unit was buffered and timed on its own at the slow corner against 1.74 ns, with the port delays of the constraints at its boundary, so paths that start at a unit port are pessimistic. The MAC and check cells are timed alone, and the array is timed with their timing models. The accumulator, feeder, post and scratchpad were not timed whole, and the whole design was not timed; the figure in parentheses is the block of that unit that was timed alone.
+
+| unit | cells | flops | RAM macros | area (um2) | worst slack (ps) | logic levels |
+|---|---|---|---|---|---|---|
+| acc | 2,724,401 | 407,160 | 0 | 390,607 | not timed (lane -821.5) | 35 |
+| array | 3,027,405 | 384,599 | 0 | 433,062 | +1,114.9 with cell models (MAC cell -74.2, check cell -332.7) | 37 (cells) |
+| cmpl | 94,677 | 18,286 | 0 | 13,919 | +391.8 | 16 |
+| csr | 27,100 | 4,813 | 0 | 4,131 | -92.7 | 21 |
+| feed | 563,812 | 175,798 | 0 | 110,408 | not timed (port block +336.8) | |
+| post | 320,364 | 65,483 | 0 | 49,214 | not timed (lane -186.0) | 37 |
+| ras | 26,034 | 4,754 | 2 | 4,382 | +102.7 | 22 |
+| rdma | 110,527 | 20,578 | 26 | 18,749 | -398.8 | 30 |
+| ring | 88,680 | 21,241 | 12 | 15,507 | -26.1 | 30 |
+| seq | 17,178 | 1,974 | 0 | 2,277 | +83.6 | 11 |
+| spad | 218,218 | 13,651 | 1,536 | 555,819 | not timed (response block +862.9) | |
+| wdma | 100,162 | 16,261 | 9 | 16,324 | -322.7 | 41 |
+| total | 7,318,560 | 1,134,598 | 1,585 | 1,614,398 | | |
+
+Measured with `make synth BUILD=server` on the RTL before the accumulator's voted scratchpad response tracker.
+
 ### Synthesis of the edge build
+
+The ring, completion engine and register file were changed after this table to shorten their paths. Each of them timed alone on the edge build now meets 1.74 ns (+26.6, +423.4 and +236.7 ps).
 
 Each unit was buffered and timed on its own at the slow corner against 1.74 ns, with the port delays of the constraints at its boundary, so paths that start at a unit port are pessimistic. The figures were taken on the RTL before this tree's timing changes to post, rdma, wdma and acc, and the array is shown by its cell and check cell timed alone.
 
