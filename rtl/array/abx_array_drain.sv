@@ -38,6 +38,7 @@ module abx_array_drain #(
         localparam int unsigned FIRST = i * RADIX;
         localparam int unsigned COUNT = (BELOW - FIRST < RADIX) ? BELOW - FIRST : RADIX;
         logic [WIDTH-1:0] merged;
+        logic [WIDTH-1:0] node_r;
 
         // Merge up to four children
         always_comb begin
@@ -49,11 +50,13 @@ module abx_array_drain #(
 
         always_ff @(posedge i_clk) begin
           if (!i_rst_n) begin
-            node[i] <= '0;
+            node_r <= '0;
           end else begin
-            node[i] <= merged;
+            node_r <= merged;
           end
         end
+
+        assign node[i] = node_r;
       end
     end
   end
