@@ -123,13 +123,20 @@ Weaknesses found by review, probes and unit tests
    * - Weakness
      - Detail
    * - Accumulator state without protection
-     - The accumulator's control registers are voted, but the lane stash
-       FIFOs (``g_lane[*].u_lane.u_stash``) are not. An upset column field in
-       an entry folds a value into the wrong column of its row, which leaves
-       the row sum unchanged, so the result is silently wrong. An upset slot
-       field or pointer can leave a pass waiting. The preload counters
-       (``pre_row_r``, ``pre_out_r``) are not voted either, and an upset there
-       can stop a preload.
+     - The lane stash pointers and each entry's slot are voted, and an
+       entry's column and value carry parity that the fold stage checks, so
+       an upset there is outvoted or costs its pass one retry. The preload
+       line counters have a shadow copy and the outstanding-read count is
+       compared with the voted response tracker. A mismatch during a preload
+       abandons it and charges its pass, and an upset of the count between
+       preloads is set right without a charge. Still unprotected are the
+       fold hazard registers (``hazard_*_r``), whose upset delays a fold by a
+       few cycles or could lose one only if two folds of one entry came
+       within the adder latency, which the drain spacing rules out, and the
+       MX record queue and column scale chain, which serve FP passes only.
+       These two findings come from reading the RTL, not from a test. A
+       stash column upset now costs a retry where a correcting code would
+       not, so a second upset on the retry fails the job with CHECKSUM.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The

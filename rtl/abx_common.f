@@ -23,6 +23,7 @@ rtl/spad/abx_spad_pkg.sv
 rtl/wdma/abx_wdma_pkg.sv
 rtl/acc/abx_acc.sv
 rtl/acc/abx_acc_cvt.sv
+rtl/acc/abx_acc_stash.sv
 rtl/acc/abx_acc_fp_add.sv
 rtl/acc/abx_acc_lane.sv
 rtl/array/abx_array.sv

@@ -63,6 +63,7 @@ module abx_acc
     logic [SLOTS-1:0]               aborted;
     logic [SLOTS-1:0]               skipped;
     logic [SLOTS-1:0]               bad;
+    logic [SLOTS-1:0]               pre_bad;
     slot_idx_t                      next;
     slot_idx_t                      head;
   } ctl_t;
@@ -128,7 +129,12 @@ module abx_acc
   logic                                                       early_start;
   logic       [     SLOTS-1:0]                                lane_pre_begin;
   logic       [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_r;
+  logic       [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_shadow_r;
   logic       [     OUT_W-1:0]                                pre_out_r;
+  logic       [     OUT_W-1:0]                                pre_out_held;
+  logic       [     OUT_W-1:0]                                pre_out_sent;
+  logic                                                       pre_out_bad;
+  logic                                                       pre_count_bad;
   logic                                                       pre_more;
   logic       [LINE_IDX_W-1:0]                                pre_line;
   logic       [       ROW_W:0]                                pre_row;
@@ -351,7 +357,7 @@ module abx_acc
     end
   end
 
-  assign pre_req = pre.active && pre_more && !slot_aborted[pre.slot];
+  assign pre_req = pre.active && pre_more && !slot_aborted[pre.slot] && !ctl.pre_bad[pre.slot];
   assign wb_req  = ctl.state[ctl.head] == SL_WRITE && walk.row_valid && !slot_aborted[ctl.head];
 
   // Hold a presented request; otherwise preload reads go before writeback
@@ -380,7 +386,7 @@ module abx_acc
   // Walk the preload; an aborted preload stops and frees the lanes
   logic pre_issue_done;
 
-  assign pre_issue_done = !pre_more || slot_aborted[pre.slot];
+  assign pre_issue_done = !pre_more || slot_aborted[pre.slot] || ctl.pre_bad[pre.slot];
 
   logic pre_begin;
 
@@ -412,12 +418,18 @@ module abx_acc
       .o_q    (pre)
   );
 
+  // Count requests per line and reads outstanding. An outstanding count that differs from
+  // the voted response tracker is set back to the tracker's count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pre_row_r <= '0;
       pre_out_r <= '0;
     end else begin
-      pre_out_r <= pre_out_r + OUT_W'(pre_take) - OUT_W'(rsp_expect);
+      if (pre_out_bad) begin
+        pre_out_r <= pre_out_sent;
+      end else begin
+        pre_out_r <= pre_out_r + OUT_W'(pre_take) - OUT_W'(rsp_expect);
+      end
       if (pre_begin) begin
         pre_row_r <= '0;
       end else if (pre.active) begin
@@ -428,10 +440,30 @@ module abx_acc
     end
   end
 
+  // Keep a shadow of the line counters to compare against
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_row_shadow_r <= '0;
+    end else if (pre_begin) begin
+      pre_row_shadow_r <= '0;
+    end else if (pre.active && pre_take) begin
+      pre_row_shadow_r[pre_line] <= pre_row_shadow_r[pre_line] + (ROW_W + 1)'(1);
+    end
+  end
+
+  // Abandon the walk of a preload whose counters disagree, and charge its pass. Its lanes are
+  // released and its remaining read data is dropped, so the pass ends bad and is retried.
+  assign pre_count_bad = pre.active && (pre_row_r != pre_row_shadow_r || pre_out_bad);
+
   always_comb begin
     lane_release = '0;
     if (pre.active && slot_aborted[pre.slot]) begin
       lane_release[pre.slot] = 1'b1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (ctl.pre_bad[s]) begin
+        lane_release[s] = 1'b1;
+      end
     end
   end
 
@@ -456,7 +488,19 @@ module abx_acc
 
   assign {rsp_expect, rsp_slot, rsp_row, rsp_line} = track[SPAD_RD_LAT];
 
-  assign rsp_write = rsp_expect && !slot_aborted[rsp_slot];
+  // Count the reads the tracker holds now and after this cycle
+  always_comb begin
+    pre_out_held = '0;
+    pre_out_sent = '0;
+    for (int i = 1; i <= SPAD_RD_LAT; i++) begin
+      pre_out_held = pre_out_held + OUT_W'(track[i][TRACK_W-1]);
+      pre_out_sent = pre_out_sent + OUT_W'(track[i-1][TRACK_W-1]);
+    end
+  end
+
+  assign pre_out_bad = pre_out_r != pre_out_held;
+
+  assign rsp_write = rsp_expect && !slot_aborted[rsp_slot] && !ctl.pre_bad[rsp_slot];
   assign rsp_data = i_sp_rsp.rdata;
 
   // Sum each preloaded line for the check after the fold
@@ -666,15 +710,20 @@ module abx_acc
       if (rsp_expect && rsp_slot == slot_idx_t'(s) && i_sp_rsp.poison) begin
         ctl_nxt.failed[s] = 1'b1;
       end
+      if (pre_count_bad && pre.slot == slot_idx_t'(s)) begin
+        ctl_nxt.pre_bad[s] = 1'b1;
+      end
       unique case (ctl.state[s])
         SL_FREE: begin
           if (lane_pre_begin[s]) begin
-            ctl_nxt.failed[s] = 1'b0;
+            ctl_nxt.failed[s]  = 1'b0;
+            ctl_nxt.pre_bad[s] = 1'b0;
           end
           if (lane_start[s]) begin
             ctl_nxt.state[s] = SL_RUN;
             ctl_nxt.arr_bad[s] = 1'b0;
             ctl_nxt.failed[s] = pre.ready && ctl.failed[s];
+            ctl_nxt.pre_bad[s] = pre.ready && ctl.pre_bad[s];
             ctl_nxt.aborted[s] = 1'b0;
             ctl_nxt.skipped[s] = 1'b0;
             ctl_nxt.bad[s] = 1'b0;
@@ -690,7 +739,7 @@ module abx_acc
           ctl_nxt.settle[s] = ctl.settle[s] - 1'b1;
           if (ctl.settle[s] == '0) begin
             ctl_nxt.state[s] = SL_WAIT;
-            ctl_nxt.bad[s]   = any_bad[s] || ctl.arr_bad[s];
+            ctl_nxt.bad[s]   = any_bad[s] || ctl.arr_bad[s] || ctl.pre_bad[s];
           end
         end
         SL_WAIT: begin
@@ -781,7 +830,7 @@ module abx_acc
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       cksum_hit[s] = ctl.state[s] == SL_SETTLE && ctl.settle[s] == '0 &&
-          (any_bad[s] || ctl.arr_bad[s]) && !slot_aborted[s];
+          (any_bad[s] || ctl.arr_bad[s] || ctl.pre_bad[s]) && !slot_aborted[s];
     end
   end
 

@@ -34,7 +34,7 @@ module abx_acc_lane
 
   localparam int unsigned FOLD_LAT = FP_ENABLE ? FP_ADD_LAT : 1;
   localparam int unsigned CVT_LAT = FP_ENABLE ? 3 : 0;
-  localparam int unsigned STASH_W = SLOT_W + COL_IDX_W + 32;
+  localparam int unsigned STASH_W = COL_IDX_W + 32 + 1;
   localparam int unsigned FLIGHT_W = $clog2(STASH_DEPTH + CVT_LAT + FOLD_LAT + 4);
   localparam int unsigned PEND_W = 3;
   localparam int unsigned CHK_WAIT = 15;
@@ -342,6 +342,7 @@ module abx_acc_lane
   logic [               SLOT_W-1:0] head_slot;
   logic [            COL_IDX_W-1:0] head_col;
   logic [                     31:0] head_value;
+  logic                             head_parity;
 
   assign cvt_in = drain_r.valid && owned;
 
@@ -393,24 +394,29 @@ module abx_acc_lane
 
   assign stash_overflow = cvt_valid && !stash_ready;
 
-  abx_fifo #(
-      .WIDTH(STASH_W),
-      .DEPTH(STASH_DEPTH)
+  // Give each entry even parity over its column and value. The check waits for the fold
+  // stage, so the parity tree stays off the pop decision.
+  abx_acc_stash #(
+      .DEPTH (STASH_DEPTH),
+      .SLOT_W(SLOT_W),
+      .WIDTH (STASH_W)
   ) u_stash (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(cvt_valid),
       .o_ready(stash_ready),
-      .i_data ({cvt_slot, cvt_col, cvt_value}),
+      .i_slot (cvt_slot),
+      .i_data ({cvt_col, cvt_value, ^{cvt_col, cvt_value}}),
       .o_valid(stash_valid),
       .i_ready(stash_pop),
+      .o_slot (head_slot),
       .o_data (stash_head),
       .o_count(stash_count)
   );
 
-  assign head_slot  = stash_head[32+COL_IDX_W+:SLOT_W];
-  assign head_col   = stash_head[32+:COL_IDX_W];
-  assign head_value = stash_head[31:0];
+  assign head_col    = stash_head[33+:COL_IDX_W];
+  assign head_value  = stash_head[32:1];
+  assign head_parity = stash_head[0];
 
   // Fold a value once its line is loaded and no fold of that entry is in flight
   logic [    FOLD_LAT:0]                hazard_valid_r;
@@ -457,7 +463,9 @@ module abx_acc_lane
   fold_ctl_t        fold_nxt;
   entry_t           fold_old_r;
   logic      [31:0] fold_value_r;
+  logic             fold_value_parity_r;
   logic             fold_parity_bad;
+  logic             fold_stash_bad;
 
   always_comb begin
     fold_nxt = fold;
@@ -480,12 +488,16 @@ module abx_acc_lane
 
   always_ff @(posedge i_clk) begin
     if (stash_pop) begin
-      fold_old_r   <= buf_r[head_slot][head_col];
-      fold_value_r <= head_value;
+      fold_old_r          <= buf_r[head_slot][head_col];
+      fold_value_r        <= head_value;
+      fold_value_parity_r <= head_parity;
     end
   end
 
+  // Check the partial sum read from the tile buffer, and the stash entry with its column.
+  // A bad stash entry still folds, into whatever column it names, and its pass goes bad.
   assign fold_parity_bad = fold.valid && entry_bad(fold_old_r);
+  assign fold_stash_bad  = fold.valid && ^{fold.col, fold_value_r, fold_value_parity_r};
 
   // Add: INT32 with wrap-around, or FP32 to nearest even
   localparam int unsigned FOLD_TAG_W = SLOT_W + COL_IDX_W;
@@ -706,7 +718,7 @@ module abx_acc_lane
     if (mx_mismatch) begin
       bad_set[owner] = 1'b1;
     end
-    if (fold_parity_bad) begin
+    if (fold_parity_bad || fold_stash_bad) begin
       bad_set[fold.slot] = 1'b1;
     end
     if (stash_overflow) begin

@@ -28,6 +28,7 @@ sources=(
   "$root/rtl/lib/abx_vote.sv"
   "$root/rtl/acc/abx_acc_fp_add.sv"
   "$root/rtl/acc/abx_acc_cvt.sv"
+  "$root/rtl/acc/abx_acc_stash.sv"
   "$root/rtl/acc/abx_acc_lane.sv"
   "$root/rtl/acc/abx_acc.sv"
   "$here/tb_acc.sv"

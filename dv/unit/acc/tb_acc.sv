@@ -181,7 +181,12 @@ module tb_acc;
     FAULT_WRITEBACK,
     FAULT_GAP,
     FAULT_NO_CHECK,
-    FAULT_TAG
+    FAULT_TAG,
+    FAULT_STASH_COL,
+    FAULT_STASH_VALUE,
+    FAULT_PRE_ROW,
+    FAULT_PRE_SHADOW,
+    FAULT_PRE_OUT
   } fault_e;
 
   // One pass as the testbench's sequencer and array see it
@@ -581,10 +586,13 @@ module tb_acc;
     tile_busy[int'(p.pass.tile)] = 1'b1;
     expect_after(p);
     p.expect_bad = p.fault inside {FAULT_DRAIN, FAULT_CHECK, FAULT_ARRAY, FAULT_TILE_PARITY,
-                                   FAULT_FOLD, FAULT_GAP, FAULT_NO_CHECK, FAULT_TAG};
+                                   FAULT_FOLD, FAULT_GAP, FAULT_NO_CHECK, FAULT_TAG,
+                                   FAULT_STASH_COL, FAULT_STASH_VALUE, FAULT_PRE_ROW,
+                                   FAULT_PRE_SHADOW, FAULT_PRE_OUT};
     inflight[int'(p.pass.id)] = p;
     issue_q.push_back(p);
-    if (p.fault inside {FAULT_TILE_PARITY, FAULT_FOLD, FAULT_WRITEBACK}) begin
+    if (p.fault inside {FAULT_TILE_PARITY, FAULT_FOLD, FAULT_WRITEBACK, FAULT_STASH_COL,
+                        FAULT_STASH_VALUE, FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT}) begin
       fork
         inject_later(p);
       join_none
@@ -784,6 +792,44 @@ module tb_acc;
         @(negedge i_clk);
         u_dut.g_lane[0].u_lane.buf_r[slot][ARRAY_COLS-1][32] ^= 1'b1;
         u_dut.g_lane[0].u_lane.buf_r[slot][ARRAY_COLS-1][9] ^= 1'b1;
+      end
+      FAULT_STASH_COL, FAULT_STASH_VALUE: begin
+        // Flip a column or value bit of lane 0's head stash entry of the pass. The entry
+        // layout is column, value, parity from the top.
+        int bit_index;
+        int entry;
+        bit_index = (p.fault == FAULT_STASH_COL) ?
+            33 + $urandom_range(0, abx_acc_pkg::COL_IDX_W - 1) : $urandom_range(0, 32);
+        @(negedge i_clk);
+        while (!(u_dut.g_lane[0].u_lane.stash_valid &&
+                 u_dut.g_lane[0].u_lane.head_slot == slot) && cycle - start < TIMEOUT) begin
+          @(negedge i_clk);
+        end
+        entry = int'(u_dut.g_lane[0].u_lane.u_stash.read_ptr);
+        u_dut.g_lane[0].u_lane.u_stash.data_r[entry][bit_index] ^= 1'b1;
+        $display("%s: lane 0 stash entry %0d bit %0d flipped at cycle %0d", p.fault.name(), entry,
+                 bit_index, cycle);
+      end
+      FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT: begin
+        // Flip a preload counter bit once the pass's preload has issued a request
+        int line;
+        int bit_index;
+        line = $urandom_range(0, ROW_LINES - 1);
+        bit_index = (p.fault == FAULT_PRE_OUT) ? $urandom_range(0, $bits(u_dut.pre_out_r) - 1) :
+            $urandom_range(0, $bits(u_dut.pre_row_r[0]) - 1);
+        @(negedge i_clk);
+        while (!(u_dut.pre.active && u_dut.pre.slot == slot &&
+                 (p.fault == FAULT_PRE_OUT ? u_dut.pre_out_r != '0 : u_dut.pre_row_r != '0)) &&
+               cycle - start < TIMEOUT) begin
+          @(negedge i_clk);
+        end
+        case (p.fault)
+          FAULT_PRE_ROW: u_dut.pre_row_r[line][bit_index] ^= 1'b1;
+          FAULT_PRE_SHADOW: u_dut.pre_row_shadow_r[line][bit_index] ^= 1'b1;
+          default: u_dut.pre_out_r[bit_index] ^= 1'b1;
+        endcase
+        $display("%s: line %0d bit %0d flipped at cycle %0d", p.fault.name(), line, bit_index,
+                 cycle);
       end
       default: begin
         // Break a parity bit while the tile is written back or streamed

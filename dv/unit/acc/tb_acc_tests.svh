@@ -37,6 +37,11 @@ task automatic run_fault(string name, fmt_in_e fmt, fault_e fault, bit single = 
     // The job's only pass, so no later pass can push it along
     run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, 1, 1, $urandom_range(1, ARRAY_ROWS),
             $urandom_range(1, ARRAY_COLS), 1, $urandom_range(1, K_STEP), fault, 0);
+  end else if (fault inside {FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT}) begin
+    // Preload every row, so the preload lasts past the moment of the upset
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M),
+            $urandom_range(1, TILES_N), ARRAY_ROWS, $urandom_range(1, ARRAY_COLS), 2,
+            $urandom_range(1, K_STEP), fault, 1);
   end else begin
     run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M),
             $urandom_range(1, TILES_N), $urandom_range(1, ARRAY_ROWS), $urandom_range(
@@ -229,6 +234,9 @@ typedef enum int {
   VOTE_VERIFY,
   VOTE_INT_ADD,
   VOTE_RSP_TRACK,
+  VOTE_STASH_WRITE_PTR,
+  VOTE_STASH_READ_PTR,
+  VOTE_STASH_FILL,
   VOTE_CVT_1,
   VOTE_CVT_2,
   VOTE_CVT_3,
@@ -276,6 +284,9 @@ task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
     VOTE_VERIFY: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_verify)
     VOTE_INT_ADD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_int_add[1].u_ctl)
     VOTE_RSP_TRACK: `ACC_VOTE_UPSET(u_dut.g_rsp_track[1].u_stage)
+    VOTE_STASH_WRITE_PTR: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_stash.u_write_ptr)
+    VOTE_STASH_READ_PTR: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_stash.u_read_ptr)
+    VOTE_STASH_FILL: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_stash.u_fill)
 `ifndef ABX_BUILD_EDGE
     VOTE_CVT_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s1)
     VOTE_CVT_2: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s2)
@@ -298,6 +309,59 @@ task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
   if (!agree) begin
     outcome_bad++;
     $display("ERROR %s: the copies still disagree one cycle after the upset", name);
+  end
+  if (bad_passes != bad_passes_before || cksum_pulses != pulses_before ||
+      err_log.size() != errs_before) begin
+    outcome_bad++;
+    $display("ERROR %s: %0d bad passes, %0d mismatch pulses and %0d error reports, expected none",
+             name, bad_passes - bad_passes_before, cksum_pulses - pulses_before,
+             err_log.size() - errs_before);
+  end
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// Upset one copy of the slot of a waiting stash entry: the vote hides it and every pass
+// ends exact, with no bad pass, mismatch pulse or error report
+task automatic run_stash_slot_upset(fmt_in_e fmt);
+  int    bad_before;
+  int    bad_passes_before;
+  int    pulses_before;
+  int    errs_before;
+  int    start;
+  bit    live;
+  string name;
+  name = $sformatf("upset in one slot copy of a stash entry, %s", fmt.name());
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  bad_passes_before = bad_passes;
+  pulses_before = cksum_pulses;
+  errs_before = err_log.size();
+  live = 1'b0;
+  fork
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS,
+            ARRAY_COLS, 2, K_STEP, FAULT_NONE, 0);
+  join_none
+  @(negedge i_clk);
+  start = cycle;
+  while (!u_dut.g_lane[ARRAY_ROWS-1].u_lane.stash_valid && cycle - start < TIMEOUT) begin
+    @(negedge i_clk);
+  end
+  if (u_dut.g_lane[ARRAY_ROWS-1].u_lane.stash_valid) begin
+    int entry;
+    int copy;
+    int bit_index;
+    entry = int'(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_stash.read_ptr);
+    copy = $urandom_range(0, 2);
+    bit_index = $urandom_range(0, abx_acc_pkg::SLOT_W - 1);
+    u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_stash.slot_r[entry][copy][bit_index] ^= 1'b1;
+    live = 1'b1;
+    $display("%s: entry %0d copy %0d bit %0d at cycle %0d", name, entry, copy, bit_index, cycle);
+  end
+  wait fork;
+  drain_passes(name);
+  repeat (4) @(posedge i_clk);
+  if (!live) begin
+    outcome_bad++;
+    $display("ERROR %s: the stash held no entry during the job", name);
   end
   if (bad_passes != bad_passes_before || cksum_pulses != pulses_before ||
       err_log.size() != errs_before) begin
@@ -428,6 +492,17 @@ task automatic run_tests();
     run_fault("tile-buffer parity in the fold, FP", fp_fmts[$urandom_range(0, 1)],
               FAULT_TILE_PARITY);
   end
+
+  // Upsets in the stash entries and the preload counters are charged to their pass
+  run_fault("stash column upset, integer", FMT_INT8, FAULT_STASH_COL);
+  run_fault("stash value upset, integer", FMT_INT4, FAULT_STASH_VALUE);
+  run_fault("preload row counter upset", FMT_INT8, FAULT_PRE_ROW);
+  run_fault("preload row counter shadow upset", FMT_INT4, FAULT_PRE_SHADOW);
+  run_fault("outstanding preload count upset", FMT_INT8, FAULT_PRE_OUT);
+  if (FP_ENABLE) begin
+    run_fault("stash column upset, FP", fp_fmts[$urandom_range(0, 1)], FAULT_STASH_COL);
+    run_fault("stash value upset, FP", fp_fmts[$urandom_range(0, 1)], FAULT_STASH_VALUE);
+  end
   chk_delay = 2;
 
   // Faults that fail the job
@@ -454,8 +529,12 @@ task automatic run_tests();
   end
 
   // Upsets in voted registers are outvoted and leave every pass exact
-  for (int t = VOTE_SLOT_CTL; t <= VOTE_RSP_TRACK; t++) begin
+  for (int t = VOTE_SLOT_CTL; t <= VOTE_STASH_FILL; t++) begin
     run_vote_upset(vote_target_e'(t), (t % 2 == 0) ? FMT_INT8 : FMT_INT4);
+  end
+  run_stash_slot_upset(FMT_INT8);
+  if (FP_ENABLE) begin
+    run_stash_slot_upset(FMT_MXFP4);
   end
   if (FP_ENABLE) begin
     for (int t = VOTE_CVT_1; t <= VOTE_CVT_3; t++) begin
