@@ -48,19 +48,23 @@ package abx_acc_fp_pkg;
     return (field == 8'd0) ? 8'd1 : field;
   endfunction
 
-  // Count leading zeros of a magnitude, MAG_W for zero
+  // Count leading zeros of a magnitude, MAG_W for zero. The count is built as a tree of
+  // pairs, because a priority chain over the magnitude is too deep for one cycle. A one
+  // placed just below the magnitude makes a zero count as MAG_W.
+  localparam int unsigned LZ_SPAN = 2 ** LZ_W;
+
   function automatic logic [LZ_W-1:0] lzc(logic [MAG_W-1:0] value);
-    logic [LZ_W-1:0] count;
-    logic            found;
-    count = LZ_W'(MAG_W);
-    found = 1'b0;
-    for (int i = MAG_W - 1; i >= 0; i--) begin
-      if (value[i] && !found) begin
-        count = LZ_W'(MAG_W - 1 - i);
-        found = 1'b1;
+    logic [LZ_SPAN-1:0]           any;
+    logic [LZ_SPAN-1:0][LZ_W-1:0] count;
+    any   = {value, 1'b1, {(LZ_SPAN - MAG_W - 1) {1'b0}}};
+    count = '0;
+    for (int level = 0; level < LZ_W; level++) begin
+      for (int group = 0; group < (LZ_SPAN >> (level + 1)); group++) begin
+        count[group] = any[2*group+1] ? count[2*group+1] : (count[2*group] | LZ_W'(1 << level));
+        any[group]   = any[2*group+1] || any[2*group];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
   // Shift the leading one to the hidden bit, or as far as the smallest

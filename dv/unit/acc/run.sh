@@ -18,23 +18,26 @@ failed=0
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
+# Name sources relative to the tree, because Verilator writes each path into the generated
+# C++ and absolute paths keep copies of the tree from sharing a compiler cache
+cd "$root"
 sources=(
-  "$root/rtl/pkg/abx_cfg_pkg.sv"
-  "$root/rtl/pkg/abx_pkg.sv"
-  "$root/rtl/lib/abx_fifo.sv"
-  "$root/rtl/lib/abx_pipe.sv"
-  "$root/rtl/acc/abx_acc_fp_pkg.sv"
-  "$root/rtl/acc/abx_acc_pkg.sv"
-  "$root/rtl/lib/abx_vote.sv"
-  "$root/rtl/acc/abx_acc_fp_add.sv"
-  "$root/rtl/acc/abx_acc_cvt.sv"
-  "$root/rtl/acc/abx_acc_stash.sv"
-  "$root/rtl/acc/abx_acc_lane.sv"
-  "$root/rtl/acc/abx_acc.sv"
-  "$here/tb_acc.sv"
+  rtl/pkg/abx_cfg_pkg.sv
+  rtl/pkg/abx_pkg.sv
+  rtl/lib/abx_fifo.sv
+  rtl/lib/abx_pipe.sv
+  rtl/acc/abx_acc_fp_pkg.sv
+  rtl/acc/abx_acc_pkg.sv
+  rtl/lib/abx_vote.sv
+  rtl/acc/abx_acc_fp_add.sv
+  rtl/acc/abx_acc_cvt.sv
+  rtl/acc/abx_acc_stash.sv
+  rtl/acc/abx_acc_lane.sv
+  rtl/acc/abx_acc.sv
+  dv/unit/acc/tb_acc.sv
 )
 csources=(
-  "$root/dv/model/abx_model.c"
+  dv/model/abx_model.c
 )
 
 for config in ${CONFIGS:-small edge server}; do
@@ -51,7 +54,7 @@ for config in ${CONFIGS:-small edge server}; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
-      -CFLAGS "${ABX_UNIT_CFLAGS:--O0} -I$root/dv/model" -I"$here" --top-module tb_acc -Mdir "$dir/obj" -o sim \
+      -CFLAGS "${ABX_UNIT_CFLAGS:--O0} -I$root/dv/model" -Idv/unit/acc --top-module tb_acc -Mdir "$dir/obj" -o sim \
       "${sources[@]}" "${csources[@]}" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "FAIL tb_acc ($config) does not build"
