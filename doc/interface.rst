@@ -1440,6 +1440,12 @@ In the fault-injection campaign an upset is a miss when the job reports OK but
 D differs from the model, or when the job hangs. Detected, corrected and
 harmless upsets are not misses.
 
+Inside the accumulator, an upset of a lane stash entry's column or value, or of
+a preload counter while its preload runs, is seen as a parity mismatch on the
+pass that the entry or the preload belongs to (see the table above). An upset
+of a stash pointer or of the slot of a stash entry is corrected and has no
+visible effect.
+
 Limits
 ------
 
