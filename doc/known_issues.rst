@@ -123,24 +123,21 @@ Weaknesses found by review, probes and unit tests
    * - Weakness
      - Detail
    * - Accumulator state without protection
-     - The lane stash pointers and each entry's slot are voted, and an
-       entry's column and value carry parity that the fold stage checks, so
-       an upset there is outvoted or costs its pass one retry. The preload
-       line counters have a shadow copy and the outstanding-read count is
-       compared with the voted response tracker. A mismatch during a preload
-       abandons it and charges its pass, and an upset of the count between
-       preloads is set right without a charge. Still unprotected are the
-       fold hazard registers (``hazard_*_r``), whose upset delays a fold by a
-       few cycles or could lose one only if two folds of one entry came
-       within the adder latency, which the drain spacing rules out, and the
-       MX record queue and column scale chain, which serve FP passes only.
-       These two findings come from reading the RTL, not from a test. A
-       stash column upset now costs a retry where a correcting code would
-       not, so a second upset on the retry fails the job with CHECKSUM.
+     - Two groups of accumulator registers are still unprotected. An upset of
+       a fold hazard register (``hazard_valid_r``, ``hazard_slot_r``,
+       ``hazard_col_r``) delays a fold by a few cycles, and could lose a fold
+       only if two folds of one entry came within the adder latency, which
+       the 32-cycle drain spacing rules out. The MX record queue and the
+       column scale chain serve FP passes only. Both findings come from
+       reading the RTL and were not tested. An upset of a stash entry's
+       column or value, or of a preload counter during its preload, is
+       detected and not corrected, so it costs its pass a retry.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
-       on paths into the output-row and scratchpad-address adders. The
-       accumulator has not been synthesized since.
+       on paths into the output-row and scratchpad-address adders. The lane
+       stash adds two majority gates (read pointer, then the entry's slot)
+       before the pop decision. The accumulator has not been synthesized
+       since.
    * - Feeder registers still without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
