@@ -123,17 +123,21 @@ Weaknesses found by review, probes and unit tests
    * - Weakness
      - Detail
    * - Accumulator state without protection
-     - The accumulator's control registers are voted, but the lane stash
-       FIFOs (``g_lane[*].u_lane.u_stash``) are not. An upset column field in
-       an entry folds a value into the wrong column of its row, which leaves
-       the row sum unchanged, so the result is silently wrong. An upset slot
-       field or pointer can leave a pass waiting. The preload counters
-       (``pre_row_r``, ``pre_out_r``) are not voted either, and an upset there
-       can stop a preload.
+     - Two groups of accumulator registers are still unprotected. An upset of
+       a fold hazard register (``hazard_valid_r``, ``hazard_slot_r``,
+       ``hazard_col_r``) delays a fold by a few cycles, and could lose a fold
+       only if two folds of one entry came within the adder latency, which
+       the 32-cycle drain spacing rules out. The MX record queue and the
+       column scale chain serve FP passes only. Both findings come from
+       reading the RTL and were not tested. An upset of a stash entry's
+       column or value, or of a preload counter during its preload, is
+       detected and not corrected, so it costs its pass a retry.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
-       on paths into the output-row and scratchpad-address adders. The
-       accumulator has not been synthesized since.
+       on paths into the output-row and scratchpad-address adders. The lane
+       stash adds two majority gates (read pointer, then the entry's slot)
+       before the pop decision. The accumulator has not been synthesized
+       since.
    * - Feeder registers still without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
