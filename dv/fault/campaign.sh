@@ -14,6 +14,7 @@ usage: dv/fault/campaign.sh [options] [OUT_DIR]
   -T SEC    wall-clock limit per simulation (default 86400)
   -a LIST   also run the tests of LIST on the same testbench
   -r        reuse the built testbench
+  -S        only summarize the logs in OUT_DIR, also of a campaign still running
 
 ABX_FAULT_FLAGS adds Verilator arguments to the build.
 USAGE
@@ -28,7 +29,8 @@ seed=2026
 limit=86400
 reuse=()
 also=""
-while getopts "b:n:j:s:T:a:rh" opt; do
+summary_only=0
+while getopts "b:n:j:s:T:a:rSh" opt; do
   case $opt in
     b) build=$OPTARG ;;
     n) upsets=$OPTARG ;;
@@ -37,54 +39,146 @@ while getopts "b:n:j:s:T:a:rh" opt; do
     T) limit=$OPTARG ;;
     a) also=$OPTARG ;;
     r) reuse=(-n) ;;
+    S) summary_only=1 ;;
     h) usage; exit 0 ;;
     *) usage; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 out=${1:-build/campaign/$build}
-mkdir -p "$out"
-
-# Split the upsets into one range per simulation
 list="$out/campaign.list"
-: > "$list"
-per=$(( (upsets + procs - 1) / procs ))
-for ((p = 0; p < procs; p++)); do
-  first=$((p * per))
-  count=$per
-  [ $((first + count)) -gt "$upsets" ] && count=$((upsets - first))
-  [ "$count" -gt 0 ] || continue
-  echo "fault_campaign +FAULT_SEED=$seed +FAULT_FIRST=$first +FAULT_COUNT=$count +WATCHDOG=4000000000 +verilator+error+limit+1000000" >> "$list"
-done
-echo "campaign: $upsets upsets on the $build build in $(wc -l < "$list") simulations, seed $seed"
-if [ -n "$also" ]; then
-  grep -Ev '^[[:space:]]*(#|$)' "$also" >> "$list" || true
+upset_line='^\[[0-9]+\] upset [0-9]+ .* UPSET_[A-Z_]+ code '
+
+run_campaign() {
+  mkdir -p "$out"
+
+  # Split the upsets into one range per simulation
+  : > "$list"
+  local per first count p
+  per=$(( (upsets + procs - 1) / procs ))
+  for ((p = 0; p < procs; p++)); do
+    first=$((p * per))
+    count=$per
+    [ $((first + count)) -gt "$upsets" ] && count=$((upsets - first))
+    [ "$count" -gt 0 ] || continue
+    echo "fault_campaign +FAULT_SEED=$seed +FAULT_FIRST=$first +FAULT_COUNT=$count +WATCHDOG=4000000000 +verilator+error+limit+1000000" >> "$list"
+  done
+  echo "campaign: $upsets upsets on the $build build in $(wc -l < "$list") simulations, seed $seed"
+  if [ -n "$also" ]; then
+    grep -Ev '^[[:space:]]*(#|$)' "$also" >> "$list" || true
+  fi
+
+  # Build with VPI access to the registers and run the ranges
+  ABX_TB_EXTRA="--vpi +define+ABX_TB_FAULT $root/dv/fault/abx_fault.vlt $root/dv/fault/abx_fault_vpi.cpp ${ABX_FAULT_FLAGS:-}" \
+    dv/run_tests.sh "${reuse[@]}" -p "$procs" -T "$limit" -l "$list" -o "$out" "$build" |
+    tee "$out/run.log"
+  return "${PIPESTATUS[0]}"
+}
+
+# Report each range: upsets asked, upsets finished and how its simulation ended.
+# A range without its closing summary line did not finish, whatever the test list
+# says about the test.
+summarize_ranges() {
+  local index=0 name rest tag log verdict first count done_count low high state reason
+  asked=0
+  finished=0
+  unfinished=0
+  range_logs=()
+  while read -r name rest; do
+    tag=$(printf '%03d_%s' "$index" "$name")
+    index=$((index + 1))
+    [ "$name" = fault_campaign ] || continue
+    first=$(sed -n -E 's/.*[+]FAULT_FIRST=([0-9]+).*/\1/p' <<< "$rest")
+    count=$(sed -n -E 's/.*[+]FAULT_COUNT=([0-9]+).*/\1/p' <<< "$rest")
+    log="$out/logs/$tag.log"
+    verdict="$out/logs/$tag.verdict"
+    asked=$((asked + count))
+    read -r done_count low high < <(grep -h -E "$upset_line" "$log" 2> /dev/null |
+      awk '{ n++; if (n == 1 || $3 < low) low = $3; if ($3 > high) high = $3 }
+           END { print n + 0, low + 0, high + 0 }')
+    finished=$((finished + done_count))
+    [ -f "$log" ] && range_logs+=("$log")
+    if grep -q '^CAMPAIGN upsets' "$log" 2> /dev/null && [ "$done_count" -eq "$count" ]; then
+      state="complete"
+    elif grep -q '^CAMPAIGN upsets' "$log" 2> /dev/null; then
+      state="summary line present, but $((count - done_count)) upset lines missing"
+      unfinished=$((unfinished + 1))
+    elif [ -f "$verdict" ]; then
+      IFS=$'\t' read -r _ _ reason < "$verdict"
+      state="stopped: ${reason:-ended without its summary}"
+      unfinished=$((unfinished + 1))
+    elif [ -f "$log" ]; then
+      state="still running"
+      unfinished=$((unfinished + 1))
+    else
+      state="not started"
+      unfinished=$((unfinished + 1))
+    fi
+    if [ "$done_count" -gt 0 ]; then
+      echo "campaign: range $first to $((first + count - 1)): $done_count of $count finished (upsets $low to $high), $state"
+    else
+      echo "campaign: range $first to $((first + count - 1)): none of $count finished, $state"
+    fi
+  done < "$list"
+  echo "campaign: $finished of $asked upsets finished"
+  if [ "$unfinished" -gt 0 ]; then
+    echo "campaign: STOPPED, $unfinished of the ranges did not finish, so every figure below is of a partial run"
+  fi
+}
+
+# Sum the finished upsets and print every miss with the first upset since the
+# block was last reset. Logs of older testbenches say "no reset since upset N"
+# only where an earlier upset shares the block, and nothing after a reset.
+summarize_upsets() {
+  if [ ${#range_logs[@]} -eq 0 ]; then
+    echo "campaign: no upset finished"
+    return 1
+  fi
+  grep -h -E "$upset_line" "${range_logs[@]}" | awk '
+    {
+      for (i = 1; i <= NF; i++) if ($i ~ /^UPSET_/) kind = $i
+      count[kind]++
+      n++
+      if ($0 ~ / after the job returned/) late++
+      if (kind ~ /MISSED/) {
+        since = $3
+        if (match($0, /(first upset since reset|no reset since upset) [0-9]+/)) {
+          since = substr($0, RSTART, RLENGTH)
+          sub(/.* /, "", since)
+        }
+        misses = misses sprintf("MISS upset %d: %s bit %d, %s, first upset since reset %d\n", $3, $4, $6, kind, since)
+      }
+    }
+    END {
+      if (n == 0) { print "campaign: no upset finished"; exit 1 }
+      effect = n - count["UPSET_NO_EFFECT"]
+      caught = count["UPSET_CORRECTED"] + count["UPSET_DETECTED"] + count["UPSET_FAILED_OTHER"]
+      missed = count["UPSET_MISSED_WRONG"] + count["UPSET_MISSED_HANG"]
+      printf "campaign: %d upsets finished: %d without effect, %d corrected, %d detected, %d failed with another status, %d missed with a wrong result, %d hung\n",
+        n, count["UPSET_NO_EFFECT"], count["UPSET_CORRECTED"], count["UPSET_DETECTED"], count["UPSET_FAILED_OTHER"], count["UPSET_MISSED_WRONG"], count["UPSET_MISSED_HANG"]
+      if (late) printf "campaign: %d upsets landed after their job had returned\n", late
+      printf "campaign: detected or corrected %.2f %% of %d upsets with an effect and %.2f %% of all %d, not missed %.2f %% of all, target 99 %%\n",
+        effect ? 100 * caught / effect : 100, effect, 100 * caught / n, n, 100 * (n - missed) / n
+      printf "campaign: %d missed\n%s", missed, misses
+    }'
+}
+
+if [ "$summary_only" -eq 1 ]; then
+  if [ ! -f "$list" ]; then
+    echo "campaign: no $list to summarize"
+    exit 1
+  fi
+  status=0
+else
+  run_campaign
+  status=$?
 fi
 
-# Build with VPI access to the registers and run the ranges
-ABX_TB_EXTRA="--vpi +define+ABX_TB_FAULT $root/dv/fault/abx_fault.vlt $root/dv/fault/abx_fault_vpi.cpp ${ABX_FAULT_FLAGS:-}" \
-  dv/run_tests.sh "${reuse[@]}" -p "$procs" -T "$limit" -l "$list" -o "$out" "$build" |
-  tee "$out/run.log"
-status=${PIPESTATUS[0]}
-
-# Sum the upsets that finished, also of ranges still running or stopped, and print every miss
-cat "$out"/logs/*.log 2>/dev/null | awk '
-  /^\[[0-9]+\] upset [0-9]+ .* UPSET_[A-Z_]+ code / {
-    for (i = 1; i <= NF; i++) if ($i ~ /^UPSET_/) kind = $i
-    count[kind]++
-    n++
-    if ($0 ~ / after the job returned/) late++
-    if (kind ~ /MISSED/) { sub(/^\[[0-9]+\] /, ""); print "MISS " $0 }
-  }
-  END {
-    if (n == 0) { print "campaign: no upset finished"; exit 1 }
-    effect = n - count["UPSET_NO_EFFECT"]
-    caught = count["UPSET_CORRECTED"] + count["UPSET_DETECTED"] + count["UPSET_FAILED_OTHER"]
-    missed = count["UPSET_MISSED_WRONG"] + count["UPSET_MISSED_HANG"]
-    printf "campaign: %d upsets finished: %d without effect, %d corrected, %d detected, %d failed with another status, %d missed with a wrong result, %d hung\n",
-      n, count["UPSET_NO_EFFECT"], count["UPSET_CORRECTED"], count["UPSET_DETECTED"], count["UPSET_FAILED_OTHER"], count["UPSET_MISSED_WRONG"], count["UPSET_MISSED_HANG"]
-    if (late) printf "campaign: %d upsets landed after their job had returned\n", late
-    printf "campaign: detected or corrected %.2f %% of %d upsets with an effect and %.2f %% of all %d, not missed %.2f %% of all, target 99 %%\n",
-      effect ? 100 * caught / effect : 100, effect, 100 * caught / n, n, 100 * (n - missed) / n
-  }' | tee "$out/summary.txt"
-exit "$status"
+# Summarize, and fail a campaign that did not finish
+(
+  summarize_ranges
+  summarize_upsets || status=1
+  [ "$unfinished" -eq 0 ] || status=1
+  exit "$status"
+) | tee "$out/summary.txt"
+exit "${PIPESTATUS[0]}"

@@ -288,12 +288,9 @@ endtask
 
 function automatic string upset_text(upset_t record);
   string late = "";
-  string block = "";
   if (record.late) late = " after the job returned";
-  if (record.kind != UPSET_NO_EFFECT && record.since_reset >= 0)
-    block = $sformatf(", no reset since upset %0d", record.since_reset);
   return $sformatf(
-      "upset %0d %s bit %0d at cycle %0d, operand cycle %0d%s, %s %s: %s code %h detail %h csum %0d retries %0d wrong bytes %0d%s",
+      "upset %0d %s bit %0d at cycle %0d, operand cycle %0d%s, %s %s: %s code %h detail %h csum %0d retries %0d wrong bytes %0d, first upset since reset %0d",
       record.index,
       flop_name(record.flop),
       record.bit_index,
@@ -308,7 +305,7 @@ function automatic string upset_text(upset_t record);
       record.csum,
       record.retries,
       record.wrong_bytes,
-      block
+      record.since_reset
   );
 endfunction
 
@@ -336,10 +333,10 @@ endtask
 // that has not returned within FAULT_HANG times a clean job of its format and
 // layout is a hang. Each window is measured when an upset first needs it.
 // The block is reset only after a job that did not return OK and exact, because
-// the scratchpad clear after a reset costs more cycles than the job itself. An
-// upset with an effect on a block not reset before its job names the first
-// upset since the last reset, since a wrong value left by an earlier upset
-// could have caused it.
+// the scratchpad clear after a reset costs more cycles than the job itself.
+// Every upset names the first upset since the last reset, its own number right
+// after a reset, since a wrong value left by an earlier upset could have caused
+// an effect.
 task automatic test_fault_campaign();
   int unsigned first = 0;
   int unsigned count = 50;
@@ -388,9 +385,9 @@ task automatic test_fault_campaign();
     timeout = hang_factor * duration[draw[0]][draw[2:1]] + 10_000;
     run_upset(i, draw, window[draw[0]][draw[2:1]], timeout, job_seed, reset_first, record);
 
-    // Note the first upset since the block was last reset
-    record.since_reset = clean ? -1 : first_since_reset;
+    // Note the first upset since the block was last reset, this one after a reset
     if (clean) first_since_reset = i;
+    record.since_reset = first_since_reset;
     clean = 0;
     reset_first = record.kind != UPSET_NO_EFFECT && record.kind != UPSET_CORRECTED;
     abx_tb_report::clear();
@@ -398,6 +395,9 @@ task automatic test_fault_campaign();
     if (record.late) late++;
     records.push_back(record);
     $display("[%0t] %s", $time, upset_text(record));
+
+    // Flush each result, so that a range stopped by its time limit keeps its finished upsets
+    $fflush();
   end
 
   // Summary and every miss
@@ -410,8 +410,11 @@ task automatic test_fault_campaign();
       "CAMPAIGN upsets %0d no_effect %0d corrected %0d detected %0d failed_other %0d missed_wrong %0d missed_hang %0d late %0d",
       count, tally[UPSET_NO_EFFECT], tally[UPSET_CORRECTED], tally[UPSET_DETECTED],
       tally[UPSET_FAILED_OTHER], tally[UPSET_MISSED_WRONG], tally[UPSET_MISSED_HANG], late);
-  $display("CAMPAIGN detected or corrected: %0.2f %% of %0d upsets with an effect, %0.2f %% of all",
-           effect == 0 ? 100.0 : 100.0 * caught / effect, effect, 100.0 * caught / count);
+  $display(
+      "CAMPAIGN detected or corrected: %0.2f %% of %0d upsets with an effect, %0.2f %% of all; not missed: %0.2f %% of all",
+      effect == 0 ? 100.0 : 100.0 * caught / effect, effect, 100.0 * caught / count,
+      100.0 * (count - tally[UPSET_MISSED_WRONG] - tally[UPSET_MISSED_HANG]) / count);
+  $fflush();
   if (tally[UPSET_MISSED_WRONG] + tally[UPSET_MISSED_HANG] > 0)
     abx_tb_report::error($sformatf("%0d of %0d upsets missed",
                                    tally[UPSET_MISSED_WRONG] + tally[UPSET_MISSED_HANG], count));
