@@ -2,7 +2,6 @@
 
 #include <cstdint>
 #include <cstdio>
-#include <cstring>
 #include <set>
 #include <string>
 #include <vector>
@@ -23,12 +22,6 @@ std::vector<Flop> flops;
 std::set<std::string> seen_scopes;
 uint64_t total_bits = 0;
 
-// Registers by their suffix, and the storage of the flop FIFO
-bool is_register_name(const char* name) {
-  size_t length = std::strlen(name);
-  return (length > 2 && std::strcmp(name + length - 2, "_r") == 0) || std::strcmp(name, "mem") == 0;
-}
-
 void add_flop(vpiHandle handle) {
   Flop flop;
   flop.handle = handle;
@@ -40,19 +33,18 @@ void add_flop(vpiHandle handle) {
   flops.push_back(flop);
 }
 
-// Collect the registers of a scope and of every scope below it
+// Collect the registers of a scope and of every scope below it. Only the
+// variables that abx_fault.vlt makes public are visible, and each is a register.
 void walk(vpiHandle scope) {
   const char* scope_name = vpi_get_str(vpiFullName, scope);
   if (!scope_name || !seen_scopes.insert(scope_name).second) return;
 
   if (vpiHandle it = vpi_iterate(vpiReg, scope)) {
     while (vpiHandle handle = vpi_scan(it)) {
-      const char* name = vpi_get_str(vpiName, handle);
       if (vpi_get(vpiType, handle) == vpiRegArray) {
-        if (!is_register_name(name)) continue;
         if (vpiHandle words = vpi_iterate(vpiReg, handle))
           while (vpiHandle word = vpi_scan(words)) add_flop(word);
-      } else if (is_register_name(name)) {
+      } else {
         add_flop(handle);
       }
     }

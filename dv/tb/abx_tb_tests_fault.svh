@@ -82,6 +82,14 @@ function automatic string flop_name(int flop);
 `endif
 endfunction
 
+function automatic int flop_count();
+`ifdef ABX_TB_FAULT
+  return abx_fault_count();
+`else
+  return 0;
+`endif
+endfunction
+
 function automatic int flop_width(int flop);
 `ifdef ABX_TB_FAULT
   return abx_fault_width(flop);
@@ -359,6 +367,11 @@ task automatic test_fault_campaign();
   build_env();
   dut_memory();
   if (!fault_setup()) return;
+
+  // List the sample when asked
+  if ($test$plusargs("FAULT_LIST"))
+    for (int f = 0; f < flop_count(); f++)
+    $display("fault: register %s width %0d", flop_name(f), flop_width(f));
   for (int k = 0; k < 6; k++) tally[upset_class_e'(k)] = 0;
   window = '{default: 0};
 
