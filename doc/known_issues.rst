@@ -28,6 +28,18 @@ Failing tests
        pointer leaves a later job waiting for ever, and an upset column field
        can fold a value into the wrong column with the row sum unchanged (see
        Weaknesses).
+   * - top_stash_upset_retry, top_stash_upset_twice (suite fault_small)
+     - The accumulator's lane stash FIFOs carry no protection. On the small
+       build one upset entry bit gives a wrong D with status OK, and one upset
+       bit of a read pointer, write pointer, count or valid flag leaves the job
+       or the next job on the same block waiting for ever. A stash entry or
+       write-pointer bit held through a pass also hangs the job instead of
+       failing it with CHECKSUM detail 1.
+   * - top_preload_upset_retry (suite fault_small)
+     - The accumulator's preload counters (``pre_row_r``, ``pre_out_r``) carry
+       no protection. On the small build one upset there leaves the job
+       waiting for ever, or, made while the counter is idle, the next job on
+       the same block.
    * - coverage (``make coverage``)
      - 4 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps (reached only by

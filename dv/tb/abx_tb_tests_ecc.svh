@@ -223,6 +223,7 @@ task automatic test_top_spad_retry_poison();
     int unsigned from;
     longint unsigned start;
     bit [31:0] retries;
+    bit [31:0] csum;
     cell_name = flop_name(flop);
     cell_name = cell_name.substr(0, cell_name.len() - 7);
     fault_find({cell_name, ".valid_r"}, valid_flops);
@@ -265,13 +266,42 @@ task automatic test_top_spad_retry_poison();
       return;
     end
     axil.read32(16'(ABX_TILE_RETRY), retries);
-    $display("[%0t] attempt %0d: upset %s bit %0d, status %h, %0d retries", $time, a,
-             flop_name(flop), bit_index, job.status[0], retries);
-    if (retries == 0) continue;
+    axil.read32(16'(ABX_CSUM_MISMATCH), csum);
+    $display("[%0t] attempt %0d: upset %s bit %0d, status %h, %0d retries, %0d mismatches", $time,
+             a, flop_name(flop), bit_index, job.status[0], retries, csum);
+
+    // Without a retry the job is exact, or the first pass met the poison itself
+    if (retries == 0) begin
+      abx_tb_report::check(job.status[2] == 0, $sformatf(
+                           "%s: status retry count %0d, TILE_RETRY 0", job.name, job.status[2]));
+      if (job.status[0] == ABX_ST_OK) begin
+        abx_job returned[$];
+        abx_tb_report::check(csum == 0, $sformatf(
+                             "%s: CSUM_MISMATCH %0d without a retry", job.name, csum));
+        void'(collect_returns(rings[0], 0, returned));
+        check_reliability(job, 0, 0, -1);
+      end else begin
+        abx_tb_report::check(job.status[0] == ABX_ST_POISON, $sformatf(
+                             "%s: status %h over poisoned lines, expected OK or POISON", job.name,
+                             job.status[0]));
+        check_reliability(job, 0, 0, ABX_ST_POISON);
+      end
+      if (abx_tb_report::errors != 0) return;
+      continue;
+    end
+
+    // One retry, charged to the mismatching pass, and the job fails on the poison
     retried++;
     abx_tb_report::check(job.status[0] == ABX_ST_POISON, $sformatf(
                          "%s: status %h after a retry over poisoned lines, expected POISON",
                          job.name, job.status[0]));
+    abx_tb_report::check(retries == 1 && job.status[2] == 1, $sformatf(
+                         "%s: TILE_RETRY %0d, status retry count %0d, expected 1 and 1", job.name,
+                         retries, job.status[2]));
+    abx_tb_report::check(csum >= 1 && csum <= 2, $sformatf(
+                         "%s: CSUM_MISMATCH %0d, expected the pass and at most its retry",
+                         job.name, csum));
+    check_reliability(job, 0, 0, ABX_ST_POISON);
   end
   abx_tb_report::check(retried > 0, $sformatf(
                        "no accumulator upset caused a retry in %0d jobs", attempts));

@@ -90,10 +90,11 @@ function automatic int flop_width(int flop);
 `endif
 endfunction
 
-// Invert one register bit in mid-cycle
-task automatic upset(int flop, int bit_index);
+// Invert one register bit in mid-cycle, at the next falling edge or, when the
+// caller already stands on one, at once
+task automatic upset(int flop, int bit_index, bit now = 0);
 `ifdef ABX_TB_FAULT
-  @(negedge clk);
+  if (!now) @(negedge clk);
   if (abx_fault_flip(flop, bit_index) != 0)
     abx_tb_report::error($sformatf("upset of %s bit %0d refused", abx_fault_name(flop), bit_index));
 `endif
@@ -101,16 +102,23 @@ endtask
 
 // Wait, at most a limit of cycles, until a register takes a new value, so that an
 // upset lands in one that carries data rather than one left idle
-task automatic wait_flop_change(int flop, longint unsigned limit);
+task automatic wait_flop_change(int flop, longint unsigned limit, output bit changed);
 `ifdef ABX_TB_FAULT
   bit previous[$];
   longint unsigned start = cycle;
+  changed = 0;
   @(negedge clk);
   for (int b = 0; b < abx_fault_width(flop); b++) previous.push_back(abx_fault_peek(flop, b) != 0);
   while (cycle - start < limit) begin
     @(negedge clk);
-    foreach (previous[b]) if ((abx_fault_peek(flop, b) != 0) != previous[b]) return;
+    foreach (previous[b])
+    if ((abx_fault_peek(flop, b) != 0) != previous[b]) begin
+      changed = 1;
+      return;
+    end
   end
+`else
+  changed = 0;
 `endif
 endtask
 
@@ -417,16 +425,22 @@ task automatic test_fault_campaign();
                                    tally[UPSET_MISSED_WRONG] + tally[UPSET_MISSED_HANG], count));
 endtask
 
-// Hold one register bit at a level from mid-cycle on, every cycle, until told to stop
+// Hold one register bit at a level from mid-cycle on, every cycle, until told to
+// stop, and count the cycles in which the logic had written the other level
 bit stuck_active;
+int unsigned stuck_fights;
 
 task automatic stuck_at(int flop, int bit_index, bit level);
+  bit first = 1;
   stuck_active = 1;
+  stuck_fights = 0;
   while (stuck_active) begin
     @(negedge clk);
 `ifdef ABX_TB_FAULT
+    if (!first && stuck_active && (abx_fault_peek(flop, bit_index) != 0) != level) stuck_fights++;
     void'(abx_fault_set(flop, bit_index, level));
 `endif
+    first = 0;
   end
 endtask
 
@@ -442,6 +456,20 @@ function automatic int pick_target(output string fragment);
   end
   return found[$urandom%found.size()];
 endfunction
+
+// Registers open to upsets whose names contain TARGET (every one when TARGET is
+// empty), with their widths; fails when none matches
+task automatic test_fault_registers();
+  string fragment = "";
+  int found[$];
+  void'($value$plusargs("TARGET=%s", fragment));
+  build_env();
+  if (!fault_setup()) return;
+  fault_find(fragment, found);
+  foreach (found[i]) $display("REGISTER %s %0d", flop_name(found[i]), flop_width(found[i]));
+  $display("[%0t] %0d registers match '%s'", $time, found.size(), fragment);
+  abx_tb_report::check(found.size() > 0, $sformatf("no register matches %s", fragment));
+endtask
 
 // Counters and log after a job, checked against what the specification gives
 task automatic check_reliability(abx_job job, bit [31:0] want_csum, bit [31:0] want_retry,
@@ -475,6 +503,48 @@ task automatic check_reliability(abx_job job, bit [31:0] want_csum, bit [31:0] w
         want_log_code,
         job.head
         ));
+endtask
+
+// Outcomes a test accepts for one upset. RETRY asks for at least one pass charged
+// and retried. ANY also accepts an upset corrected in place, which no port shows,
+// for registers that may carry their own protection.
+function automatic bit upset_outcome_any();
+  string outcome = "retry";
+  void'($value$plusargs("OUTCOME=%s", outcome));
+  if (outcome != "retry" && outcome != "any")
+    abx_tb_report::error($sformatf("OUTCOME=%s, expected retry or any", outcome));
+  return outcome == "any";
+endfunction
+
+// Status retry count, counters and log of a job that returned OK after one upset:
+// either nothing counted it, or its pass was charged once and recomputed
+task automatic check_upset_ok(abx_job job, output bit retried);
+  bit [31:0] csum;
+  axil.read32(16'(ABX_CSUM_MISMATCH), csum);
+  retried = csum != 0 || job.status[2] != 0;
+  if (retried) begin
+    abx_tb_report::check(job.status[2] == 1, $sformatf(
+                         "%s: status retry count %0d, expected 1", job.name, job.status[2]));
+    abx_tb_report::check(csum == 1, $sformatf("%s: CSUM_MISMATCH %0d, expected 1", job.name, csum));
+    check_reliability(job, 0, 1, -1);
+  end else begin
+    check_reliability(job, 0, 0, -1);
+  end
+endtask
+
+// One more job on the block as the upset left it, without a reset: it must come
+// back OK and exact with no retry, so no upset outlives its own job
+task automatic check_block_goes_on(int unsigned index);
+  abx_job job = upset_job(index, $urandom % 2 ? ABX_IN_INT4 : ABX_IN_INT8);
+  abx_job returned[$];
+  int unsigned errors_before = abx_tb_report::errors;
+  scoreboard.expect_no_retry = 1;
+  post_and_ring(0, job);
+  drain_returns(rings[0], 0, returned, 400_000);
+  if (returned.size() == 0) return;
+  check_reliability(job, 0, 0, -1);
+  if (abx_tb_report::errors != errors_before)
+    $display("[%0t] %s after the upset job failed its checks", $time, job.name);
 endtask
 
 // Cycles from the first operand read to the first and the last D write and to
@@ -524,11 +594,17 @@ task automatic upset_window(output longint unsigned window);
            $time, window);
 endtask
 
-// One upset mid-job into a TARGET register: retried once, exact, counted. Jobs are
-// repeated with fresh upsets until one upset had an effect.
+// One upset mid-job into a TARGET register: retried once, exact, counted, and the
+// next job on the same block is exact without a retry. Jobs are repeated with fresh
+// upsets until one upset had an effect. With OUTCOME=any every attempt runs, an
+// upset corrected in place also passes, and at least one upset must have landed
+// in a register that was changing.
 task automatic test_top_upset_retry();
   int unsigned attempts = 16;
   int unsigned effective = 0;
+  int unsigned live = 0;
+  int unsigned tried = 0;
+  bit any_outcome = upset_outcome_any();
   longint unsigned window;
   string fragment;
   void'($value$plusargs("ATTEMPTS=%d", attempts));
@@ -536,16 +612,19 @@ task automatic test_top_upset_retry();
   dut_memory();
   if (!fault_setup()) return;
   upset_window(window);
-  for (int unsigned a = 0; a < attempts && effective == 0; a++) begin
+  for (int unsigned a = 0; a < attempts && (any_outcome || effective == 0); a++) begin
     int flop = pick_target(fragment);
     int bit_index;
     abx_job job;
     abx_job returned[$];
     bit seen;
+    bit changed;
+    bit retried;
+    string note;
     int unsigned from;
-    bit [31:0] csum;
     if (flop < 0) return;
     bit_index = $urandom % flop_width(flop);
+    tried++;
     fresh_block();
     job = upset_job(a, $urandom % 2 ? ABX_IN_INT4 : ABX_IN_INT8);
     from = u_mem.log.reads.size();
@@ -554,40 +633,52 @@ task automatic test_top_upset_retry();
     rings[0].notify();
     wait_operand_read(0, from, 200_000, seen);
     wait_cycles(32 + $urandom % window);
-    wait_flop_change(flop, window);
-    upset(flop, bit_index);
-    $display("[%0t] attempt %0d: upset %s bit %0d", $time, a, flop_name(flop), bit_index);
+    // Upset in the half cycle after the new value, because a FIFO entry can be read
+    // on the very next edge
+    wait_flop_change(flop, window, changed);
+    upset(flop, bit_index, 1);
+    note = changed ? "" : ", register unchanged before the upset";
+    $display("[%0t] attempt %0d: upset %s bit %0d%s", $time, a, flop_name(flop), bit_index, note);
 
     // The job must come back OK and exact whether or not the upset mattered
     scoreboard.expect_no_retry = 0;
     drain_returns(rings[0], 0, returned, 400_000);
-    axil.read32(16'(ABX_CSUM_MISMATCH), csum);
-    if (csum == 0) begin
-      check_reliability(job, 0, 0, -1);
-      continue;
-    end
-    effective++;
-    abx_tb_report::check(job.status[2] == 1, $sformatf(
-                         "%s: status retry count %0d, expected 1", job.name, job.status[2]));
-    abx_tb_report::check(csum == 1, $sformatf("%s: CSUM_MISMATCH %0d, expected 1", job.name, csum));
-    check_reliability(job, 0, 1, -1);
+    if (returned.size() == 0) return;
+    check_upset_ok(job, retried);
+    if (retried) effective++;
+    if (changed) live++;
+    check_block_goes_on(1000 + a);
+    if (abx_tb_report::errors != 0) return;
   end
-  abx_tb_report::check(effective > 0, $sformatf(
-                       "no upset into %s had an effect in %0d jobs", fragment, attempts));
+  $display("[%0t] %0d upsets into %s, %0d into a changing register, %0d retried", $time,
+           tried, fragment, live, effective);
+  if (any_outcome)
+    abx_tb_report::check(live > 0, $sformatf(
+                         "no upset into %s landed in a changing register in %0d jobs", fragment,
+                         attempts));
+  else
+    abx_tb_report::check(effective > 0, $sformatf(
+                         "no upset into %s had an effect in %0d jobs", fragment, attempts));
 endtask
 
 // The same register bit held wrong through the pass and its retry: only that job
 // fails with CHECKSUM detail 1, and its queue and another queue go on. The job is one
-// pass, because every pass through the held bit mismatches and is retried once.
+// pass, because every pass through the held bit mismatches and is retried once. A
+// job that comes back OK must be exact. With OUTCOME=any every attempt runs, a
+// held bit corrected in place also passes, and at least one held bit must have
+// fought the logic that writes its register.
 task automatic test_top_upset_twice();
   int unsigned attempts = 8;
   int unsigned failed = 0;
+  int unsigned live = 0;
+  int unsigned tried = 0;
+  bit any_outcome = upset_outcome_any();
   string fragment;
   void'($value$plusargs("ATTEMPTS=%d", attempts));
   build_env();
   dut_memory();
   if (!fault_setup()) return;
-  for (int unsigned a = 0; a < attempts && failed == 0; a++) begin
+  for (int unsigned a = 0; a < attempts && (any_outcome || failed == 0); a++) begin
     int flop = pick_target(fragment);
     int bit_index;
     abx_job job;
@@ -595,10 +686,12 @@ task automatic test_top_upset_twice();
     abx_job other;
     abx_job returned[$];
     bit seen;
+    bit retried;
     int unsigned from;
     bit level;
     if (flop < 0) return;
     bit_index = $urandom % flop_width(flop);
+    tried++;
     fresh_block();
     rings[1].setup(16);
     job = gemm_job($sformatf("upset_%0d", a), 1 + $urandom % abx_cfg_pkg::ARRAY_ROWS,
@@ -624,6 +717,9 @@ task automatic test_top_upset_twice();
     wait_single(job, 400_000, seen);
     stuck_active = 0;
     wait_cycles(2);
+    if (stuck_fights > 0) live++;
+    $display("[%0t] the logic wrote the other level %0d times while the bit was held", $time,
+             stuck_fights);
 
     // Clear the bit once released, as an idle accumulator holds zero; other registers
     // may keep the wrong value, so a later pass may then be retried
@@ -636,19 +732,31 @@ task automatic test_top_upset_twice();
       return;
     end
     if (job.status[0] == ABX_ST_OK) begin
-      $display("[%0t] the held bit had no effect, next attempt", $time);
-      continue;
+      // Check the result and counters of a job that the held bit left OK
+      bit keep = scoreboard.expect_no_retry;
+      scoreboard.expect_no_retry = 0;
+      void'(collect_returns(rings[0], 0, returned));
+      scoreboard.expect_no_retry = keep;
+      check_upset_ok(job, retried);
+      $display("[%0t] %s came back OK%s", $time, job.name, retried ? " after a retry" : "");
+    end else begin
+      failed++;
+      $display("[%0t] %s failed with code %h detail %h after %0d retries", $time, job.name,
+               job.status[0], job.status[1], job.status[2]);
+      abx_tb_report::check(
+          job.status[0] == ABX_ST_CHECKSUM && job.status[1] == ABX_CSUM_RETRY_MISMATCH,
+          $sformatf(
+          "%s: status %h detail %h, expected CHECKSUM detail 1",
+          job.name,
+          job.status[0],
+          job.status[1]
+          ));
+      abx_tb_report::check(job.status[2] == 1, $sformatf(
+                           "%s: status retry count %0d, expected 1", job.name, job.status[2]));
+      rings[0].used_seen++;
+      rings[0].pending.delete();
+      check_reliability(job, 2, 1, ABX_ST_CHECKSUM);
     end
-    failed++;
-    abx_tb_report::check(
-        job.status[0] == ABX_ST_CHECKSUM && job.status[1] == ABX_CSUM_RETRY_MISMATCH, $sformatf(
-        "%s: status %h detail %h, expected CHECKSUM detail 1", job.name, job.status[0], job.status[1]
-        ));
-    abx_tb_report::check(job.status[2] == 1, $sformatf(
-                         "%s: status retry count %0d, expected 1", job.name, job.status[2]));
-    rings[0].used_seen++;
-    rings[0].pending.delete();
-    check_reliability(job, 2, 1, ABX_ST_CHECKSUM);
 
     // The same queue and another queue go on with exact results
     after = upset_job(100 + a, ABX_IN_INT8);
@@ -661,7 +769,29 @@ task automatic test_top_upset_twice();
     rings[1].notify();
     drain_returns(rings[0], 0, returned, 400_000);
     drain_returns(rings[1], 0, returned, 400_000);
+    if (abx_tb_report::errors != 0) return;
   end
-  abx_tb_report::check(failed > 0, $sformatf(
-                       "no held bit of %s failed a job in %0d attempts", fragment, attempts));
+  $display("[%0t] %0d bits of %s held, %0d fought their logic, %0d failed a job", $time, tried,
+           fragment, live, failed);
+  if (any_outcome)
+    abx_tb_report::check(live > 0, $sformatf(
+                         "no held bit of %s fought its logic in %0d attempts", fragment,
+                         attempts));
+  else
+    abx_tb_report::check(failed > 0, $sformatf(
+                         "no held bit of %s failed a job in %0d attempts", fragment, attempts));
+endtask
+
+// The same tests aimed at the accumulator's lane stash FIFOs and preload counters,
+// under names of their own so that the known-failure list can tell them apart
+task automatic test_top_stash_upset_retry();
+  test_top_upset_retry();
+endtask
+
+task automatic test_top_stash_upset_twice();
+  test_top_upset_twice();
+endtask
+
+task automatic test_top_preload_upset_retry();
+  test_top_upset_retry();
 endtask

@@ -371,16 +371,23 @@ task automatic test_top_tile_parity_writeback();
 
     // Upsets elsewhere leave an exact result, after a retry or without one
     if (job.status[0] == ABX_ST_OK) begin
+      bit charged;
       scoreboard.expect_no_retry = 0;
       drain_returns(rings[0], 0, returned, 1_000);
-      if (job.status[2] != 0) retried++;
+      check_upset_ok(job, charged);
+      if (charged) retried++;
       else exact++;
+      if (abx_tb_report::errors != 0) return;
       continue;
     end
     if (job.status[0] == ABX_ST_CHECKSUM && job.status[1] == ABX_CSUM_RETRY_MISMATCH) begin
       // A bit that a pass and its retry both read; detected, not the case aimed at
+      abx_tb_report::check(job.status[2] == 1, $sformatf(
+                           "%s: status retry count %0d, expected 1", job.name, job.status[2]));
       rings[0].used_seen++;
       rings[0].pending.delete();
+      check_reliability(job, 2, 1, ABX_ST_CHECKSUM);
+      if (abx_tb_report::errors != 0) return;
       continue;
     end
     hits++;
