@@ -142,7 +142,7 @@ fv-%:
 fvsim-%:
 	@mkdir -p $(FV_OUT)/sim
 	@echo "formal: verilator run of $*"
-	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 \
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 2 $(ABX_VFLAGS) \
 	  --Mdir $(FV_OUT)/sim/$* -f formal/$*.f formal/abx_fv_tb.sv --top-module abx_fv_tb \
 	  +define+FV_TOP=$* +define+FV_CHOICE=abx_fv_pkg::$(FV_CHOICE_$*) -o $* \
 	  > $(FV_OUT)/sim/$*.build.log 2>&1 || { tail -20 $(FV_OUT)/sim/$*.build.log; exit 1; }

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Regression: runs the suites of one group of dv/suites.list and sums their results
 set -u
-group=test
+group="test"
 while getopts "g:" opt; do
   case $opt in
     g) group=$OPTARG ;;
@@ -12,7 +12,7 @@ shift $((OPTIND - 1))
 out=${1:-build/$group}
 jobs=${ABX_SUITE_JOBS:-3}
 root=$(cd "$(dirname "$0")/.." && pwd)
-cd "$root"
+cd "$root" || exit 1
 mkdir -p "$out"
 
 # Suites of the group, each a command that ends with "N passed, N failed"

@@ -19,15 +19,16 @@ BUILD is small, server or edge.
   -T SEC    wall-clock limit per test (default 900)
   -n        skip the build and reuse the folder's binary
 
-ABX_VFLAGS adds Verilator arguments to the build, ABX_COV_DIR names a folder
-for each test's coverage data, ABX_HIER=1 builds the repeated cells as
-hierarchical blocks (dv/tb/abx_tb.vlt), and ABX_SERVER_LOCK names a lock file
-that a server build holds.
+ABX_VFLAGS adds Verilator arguments to the build, ABX_JOBS sets its compile
+jobs (default every core), ABX_OUTPUT_GROUPS the number of C++ compile units
+(default 64), ABX_COV_DIR names a folder for each test's coverage data,
+ABX_HIER=1 builds the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt),
+and ABX_SERVER_LOCK names a lock file that a server build holds.
 USAGE
 }
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-cd "$root"
+cd "$root" || exit 1
 
 filelist=""
 outdir=""
@@ -168,6 +169,11 @@ if [ $skip_build -eq 0 ]; then
   speed_flags+=" -MAKEFLAGS OPT_FAST=${ABX_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=${ABX_OPT_SLOW:--O0}"
   speed_flags+=" -MAKEFLAGS OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}"
   speed_flags+=" --x-assign unique --x-initial unique"
+  # Join the generated files into a fixed number of compile units, after ABX_VFLAGS
+  # so that this setting wins. Verilator's default of one unit per compile job makes
+  # units of gigabytes, and one unit per file reads the precompiled header of the
+  # server testbench a thousand times.
+  groups="--output-groups ${ABX_OUTPUT_GROUPS:-64}"
   # Verilate the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt) only when
   # ABX_HIER=1 asks for it, because its parallel make can enter a block's folder
   # before the block's makefile exists ("No targets"). The fault-injection build
@@ -185,7 +191,7 @@ if [ $skip_build -eq 0 ]; then
   # style warnings are off here; the lint target covers the RTL.
   # shellcheck disable=SC2086
   if ! "${lock[@]}" verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
-      $speed_flags ${ABX_VFLAGS:-} \
+      $speed_flags ${ABX_VFLAGS:-} $groups \
       -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
       -CFLAGS "-I$root/dv/model" \

@@ -14,7 +14,7 @@ USAGE
 }
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-cd "$root"
+cd "$root" || exit 1
 jobs=2
 report_only=0
 reuse=()
@@ -48,7 +48,7 @@ if [ $report_only -eq 0 ]; then
   rm -rf "$data"
   mkdir -p "$data"
   export ABX_COV_DIR=$data ABX_JOBS=$jobs BUILDS=small CONFIGS=small
-  export ABX_VFLAGS="--coverage-line --coverage-user"
+  export ABX_VFLAGS="${ABX_VFLAGS:-} --coverage-line --coverage-user"
 
   # Run the small top-level list and the upset tests on the fault-injection testbench,
   # which also carries the cover properties

@@ -4,7 +4,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-cd "$root"
+cd "$root" || exit 1
 table=dv/mutants/mutants.tsv
 known_units="csr ras ring cmpl seq rdma wdma spad feed array acc post"
 parallel=1
@@ -101,6 +101,29 @@ if [ "$total" -eq 0 ]; then
   exit 0
 fi
 
+# Order the rows: the testbenches whose rows ran longest in the recorded verdicts
+# first, then the others in table order
+slow_first=(acc post seq ring)
+testbench_of() {
+  if [[ $1 =~ dv/unit/([a-z]+)/run\.sh ]]; then
+    echo "${BASH_REMATCH[1]}"
+  else
+    echo "${1##* }"
+  fi
+}
+ordered=()
+for bench in "${slow_first[@]}" ""; do
+  for row in "${rows[@]}"; do
+    row_bench=$(testbench_of "$(cut -f9 <<< "$row")")
+    if [ -n "$bench" ]; then
+      [ "$row_bench" = "$bench" ] && ordered+=("$row")
+    elif ! printf '%s\n' "${slow_first[@]}" | grep -qx -- "$row_bench"; then
+      ordered+=("$row")
+    fi
+  done
+done
+rows=("${ordered[@]}")
+
 # Copy the tree without build products or history
 copy_tree() {
   rm -rf "$1"
@@ -112,7 +135,8 @@ copy_tree() {
 run_test() {
   local dir=$1 command=$2
   (cd "$dir" && timeout --kill-after=30 "$limit" bash -c "$command") > "$dir.log" 2>&1
-  echo $? > "$dir.status"
+  echo $? > "$dir.status.part"
+  mv "$dir.status.part" "$dir.status"
 }
 
 # Sort a finished run into a verdict: PASS, FAIL, NO-BUILD, TIMEOUT or NO-VERDICT.
@@ -198,57 +222,74 @@ if [ $check_only -eq 1 ]; then
   exit
 fi
 
-# Baseline: every test command of the selection runs unmutated
+# Baseline: every test command of the selection runs unmutated. The first command
+# of each testbench goes before the second command of any, so that two cold builds
+# of one testbench never run side by side.
 commands=()
-while IFS= read -r command; do commands+=("$command"); done < <(
-  printf '%s\n' "${rows[@]}" | cut -f9 | awk '!seen[$0]++')
+later=()
+declare -A command_index=() bench_seen=()
+for row in "${rows[@]}"; do
+  command=$(cut -f9 <<< "$row")
+  [ -n "${command_index[$command]+x}" ] && continue
+  command_index[$command]=0
+  bench=$(testbench_of "$command")
+  if [ -n "${bench_seen[$bench]+x}" ]; then
+    later+=("$command")
+  else
+    bench_seen[$bench]=1
+    commands+=("$command")
+  fi
+done
+commands+=("${later[@]}")
+for index in "${!commands[@]}"; do
+  command_index[${commands[$index]}]=$index
+done
 declare -A baseline=()
+next_base=0
 if [ $baseline_run -eq 0 ]; then
   echo "skipping the unmutated runs of ${#commands[@]} test commands"
   for command in "${commands[@]}"; do baseline[$command]=PASS; done
-  commands=()
+  next_base=${#commands[@]}
 else
   echo "running ${#commands[@]} test commands unmutated"
 fi
-running=0
-for index in "${!commands[@]}"; do
-  dir=$outdir/base_$index
-  copy_tree "$dir"
-  run_test "$dir" "${commands[$index]}" &
-  running=$((running + 1))
-  if [ "$running" -ge "$parallel" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
-for index in "${!commands[@]}"; do
-  dir=$outdir/base_$index
-  baseline[${commands[$index]}]=$(verdict_of "$dir" "${commands[$index]}")
-  printf 'baseline %-10s %s (log %s.log)\n' "${baseline[${commands[$index]}]}" \
-    "${commands[$index]}" "$dir"
-done
+
+# Take the verdict of a finished unmutated run, and print it once
+baseline_done() {
+  local command=$1 dir
+  [ -n "${baseline[$command]+x}" ] && return 0
+  dir=$outdir/base_${command_index[$command]}
+  [ -f "$dir.status" ] || return 1
+  baseline[$command]=$(verdict_of "$dir" "$command")
+  printf 'baseline %-10s %s (log %s.log)\n' "${baseline[$command]}" "$command" "$dir"
+}
+
+# Leave a row's verdict in one step, because the main loop reads it as soon as it exists
+set_verdict() {
+  echo "$2" > "$1.verdict.part"
+  mv "$1.verdict.part" "$1.verdict"
+}
 
 # Mutants: copy, apply, run
 run_row() {
-  local index=$1 id unit file line class fault old new command waiver dir note start
+  local index=$1 base=$2 id unit file line class fault old new command waiver dir note start
   IFS=$'\t' read -r id unit file line class fault old new command waiver <<< "${rows[$index]}"
   dir=$outdir/$id
   copy_tree "$dir"
   if ! note=$(apply_row "$dir" "$file" "$line" "$old" "$new"); then
-    echo "LINE-GONE" > "$dir.verdict"
     echo "$note" > "$dir.note"
+    set_verdict "$dir" LINE-GONE
     return
   fi
   echo "$note" > "$dir.note"
-  if [ "${baseline[$command]}" != "PASS" ]; then
-    echo "NO-BASELINE" > "$dir.verdict"
+  if [ "$base" != "PASS" ]; then
+    set_verdict "$dir" NO-BASELINE
     return
   fi
   start=$(date +%s)
   run_test "$dir" "$command"
   echo $(($(date +%s) - start)) > "$dir.seconds"
-  verdict_of "$dir" "$command" > "$dir.verdict"
+  set_verdict "$dir" "$(verdict_of "$dir" "$command")"
 }
 
 passed=0
@@ -307,20 +348,43 @@ report() {
   reported[$index]=1
 }
 
+# Start the unmutated runs, and each row once its command has passed unmutated, so
+# that the row's build takes what the unmutated build left in the compiler cache
 echo "running $total mutants, $parallel at a time, $limit s each"
+declare -A started=()
 running=0
-for index in "${!rows[@]}"; do
-  id=$(cut -f1 <<< "${rows[$index]}")
-  rm -f "$outdir/$id".{verdict,seconds,note,log,status}
-  run_row "$index" &
-  running=$((running + 1))
-  if [ "$running" -ge "$parallel" ]; then
-    wait -n
-    running=$((running - 1))
+while [ "$next_base" -lt "${#commands[@]}" ] || [ ${#started[@]} -lt "$total" ]; do
+  launched=0
+  if [ "$running" -lt "$parallel" ] && [ "$next_base" -lt "${#commands[@]}" ]; then
+    dir=$outdir/base_$next_base
+    rm -f "$dir".{status,log}
+    copy_tree "$dir"
+    run_test "$dir" "${commands[$next_base]}" &
+    next_base=$((next_base + 1))
+    launched=1
+  elif [ "$running" -lt "$parallel" ]; then
+    for index in "${!rows[@]}"; do
+      [ -n "${started[$index]+x}" ] && continue
+      command=$(cut -f9 <<< "${rows[$index]}")
+      baseline_done "$command" || continue
+      id=$(cut -f1 <<< "${rows[$index]}")
+      rm -f "$outdir/$id".{verdict,seconds,note,log,status}
+      run_row "$index" "${baseline[$command]}" &
+      started[$index]=1
+      launched=1
+      break
+    done
   fi
-  # Report rows whose verdict is in, in table order
+  if [ $launched -eq 1 ]; then
+    running=$((running + 1))
+    continue
+  fi
+  [ "$running" -gt 0 ] || break
+  wait -n
+  running=$((running - 1))
+
+  # Report rows whose verdict is in, in run order
   for done_index in "${!rows[@]}"; do
-    [ "$done_index" -le "$index" ] || break
     [ -n "${reported[$done_index]+x}" ] && continue
     done_id=$(cut -f1 <<< "${rows[$done_index]}")
     [ -f "$outdir/$done_id.verdict" ] || break

@@ -65,7 +65,7 @@ builds=${BUILDS:-$builds_default}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
-cd "$root"
+cd "$root" || exit 1
 passed=0
 failed=0
 

@@ -18,22 +18,26 @@ failed=0
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
+# Name the sources relative to the tree, because Verilator writes each source path
+# into the generated C++ and a path that differs per copy defeats the compiler cache
+cd "$root" || exit 1
+
 sources=(
-  "$root/rtl/pkg/abx_cfg_pkg.sv"
-  "$root/rtl/pkg/abx_pkg.sv"
-  "$root/rtl/lib/abx_fifo.sv"
-  "$root/rtl/lib/abx_pipe.sv"
-  "$root/rtl/lib/abx_vote.sv"
-  "$root/rtl/acc/abx_acc_fp_pkg.sv"
-  "$root/rtl/acc/abx_acc_fp_add.sv"
-  "$root/rtl/post/abx_post_fp_mul.sv"
-  "$root/rtl/post/abx_post_lane.sv"
-  "$root/rtl/post/abx_post.sv"
-  "$here/tb_post.sv"
+  "rtl/pkg/abx_cfg_pkg.sv"
+  "rtl/pkg/abx_pkg.sv"
+  "rtl/lib/abx_fifo.sv"
+  "rtl/lib/abx_pipe.sv"
+  "rtl/lib/abx_vote.sv"
+  "rtl/acc/abx_acc_fp_pkg.sv"
+  "rtl/acc/abx_acc_fp_add.sv"
+  "rtl/post/abx_post_fp_mul.sv"
+  "rtl/post/abx_post_lane.sv"
+  "rtl/post/abx_post.sv"
+  "dv/unit/post/tb_post.sv"
 )
 csources=(
-  "$root/dv/model/abx_model.c"
-  "$here/post_ref.c"
+  "dv/model/abx_model.c"
+  "dv/unit/post/post_ref.c"
 )
 
 for config in ${CONFIGS:-small edge server}; do

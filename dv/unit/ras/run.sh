@@ -19,18 +19,22 @@ failed=0
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
+# Name the sources relative to the tree, because Verilator writes each source path
+# into the generated C++ and a path that differs per copy defeats the compiler cache
+cd "$root" || exit 1
+
 rtl=(
-  "$root/rtl/pkg/abx_cfg_pkg.sv"
-  "$root/rtl/pkg/abx_pkg.sv"
-  "$root/rtl/lib/abx_prio_enc.sv"
-  "$root/rtl/lib/abx_rr_arb.sv"
-  "$root/rtl/lib/abx_fifo.sv"
-  "$root/rtl/lib/abx_ram_1r1w.sv"
-  "$root/rtl/ras/abx_ras_ctx.sv"
-  "$root/rtl/ras/abx_ras_final.sv"
-  "$root/rtl/ras/abx_ras_queue.sv"
-  "$root/rtl/ras/abx_ras_log.sv"
-  "$root/rtl/ras/abx_ras.sv"
+  "rtl/pkg/abx_cfg_pkg.sv"
+  "rtl/pkg/abx_pkg.sv"
+  "rtl/lib/abx_prio_enc.sv"
+  "rtl/lib/abx_rr_arb.sv"
+  "rtl/lib/abx_fifo.sv"
+  "rtl/lib/abx_ram_1r1w.sv"
+  "rtl/ras/abx_ras_ctx.sv"
+  "rtl/ras/abx_ras_final.sv"
+  "rtl/ras/abx_ras_queue.sv"
+  "rtl/ras/abx_ras_log.sv"
+  "rtl/ras/abx_ras.sv"
 )
 
 for b in $builds; do
@@ -46,8 +50,8 @@ for b in $builds; do
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
-      --top-module tb_ras -Mdir "$dir/obj" -o sim -I"$here" \
-      "${rtl[@]}" "$here/tb_ras.sv" > "$dir/build.log" 2>&1; then
+      --top-module tb_ras -Mdir "$dir/obj" -o sim -Idv/unit/ras \
+      "${rtl[@]}" "dv/unit/ras/tb_ras.sv" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "FAIL tb_ras ($b) does not build"
     failed=$((failed + 1))

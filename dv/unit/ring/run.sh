@@ -19,20 +19,24 @@ failed=0
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
+# Name the sources relative to the tree, because Verilator writes each source path
+# into the generated C++ and a path that differs per copy defeats the compiler cache
+cd "$root" || exit 1
+
 rtl=(
-  "$root/rtl/pkg/abx_cfg_pkg.sv"
-  "$root/rtl/pkg/abx_pkg.sv"
-  "$root/rtl/lib/abx_prio_enc.sv"
-  "$root/rtl/lib/abx_onehot_to_idx.sv"
-  "$root/rtl/lib/abx_rr_arb.sv"
-  "$root/rtl/lib/abx_ram_1r1w.sv"
-  "$root/rtl/ring/abx_ring_cmd_check.sv"
-  "$root/rtl/ring/abx_ring_poll.sv"
-  "$root/rtl/ring/abx_ring_accept.sv"
-  "$root/rtl/ring/abx_ring_walk.sv"
-  "$root/rtl/ring/abx_ring_rows.sv"
-  "$root/rtl/ring/abx_ring_disp.sv"
-  "$root/rtl/ring/abx_ring.sv"
+  "rtl/pkg/abx_cfg_pkg.sv"
+  "rtl/pkg/abx_pkg.sv"
+  "rtl/lib/abx_prio_enc.sv"
+  "rtl/lib/abx_onehot_to_idx.sv"
+  "rtl/lib/abx_rr_arb.sv"
+  "rtl/lib/abx_ram_1r1w.sv"
+  "rtl/ring/abx_ring_cmd_check.sv"
+  "rtl/ring/abx_ring_poll.sv"
+  "rtl/ring/abx_ring_accept.sv"
+  "rtl/ring/abx_ring_walk.sv"
+  "rtl/ring/abx_ring_rows.sv"
+  "rtl/ring/abx_ring_disp.sv"
+  "rtl/ring/abx_ring.sv"
 )
 
 for b in $builds; do
@@ -52,8 +56,8 @@ for b in $builds; do
   if ! verilator --binary --timing --assert -Wall -Wno-WIDTH -Wno-UNUSEDSIGNAL -Wno-BLKSEQ \
       -Wno-MULTIDRIVEN -Wno-UNUSEDPARAM \
       --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
-      --top-module tb_ring -Mdir "$dir/obj" -o sim -I"$here" \
-      "${rtl[@]}" "$here/tb_ring.sv" > "$dir/build.log" 2>&1; then
+      --top-module tb_ring -Mdir "$dir/obj" -o sim -Idv/unit/ring \
+      "${rtl[@]}" "dv/unit/ring/tb_ring.sv" > "$dir/build.log" 2>&1; then
     tail -n 30 "$dir/build.log"
     echo "FAIL tb_ring ($b) does not build"
     failed=$((failed + 1))
