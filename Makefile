@@ -84,22 +84,34 @@ $(SYN_OUT)/parts/%.v: $(SYN_SOURCES)
 	@ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) ABX_PART=$* ABX_UNITS="$(addprefix abx_,$(SYN_UNITS))" \
 	  FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(@D)/$*.log -c syn/synth.tcl
 
-# Time the units of an existing netlist (UNITS="u_seq u_post" for some). A
-# unit whose run fails is reported as not timed, and the table then fails.
+# Time the units of an existing netlist (UNITS="u_seq u_post" for some, or a
+# module timed alone such as abx_acc_lane). A unit whose run fails is
+# reported as not timed, and the table then fails.
 # The MAC cell and the check cell are timed on their own first, and the array
 # takes their timing models, because the flat array does not fit in memory.
 STA_MODELS      := abx_array_cell abx_array_chk
 STA_MODEL_UNITS := u_array
+# Lanes of units too large to time whole, each timed alone as well
+STA_BLOCKS      := abx_acc_lane abx_post_lane
 empty :=
 space := $(empty) $(empty)
 sta:
 	@test -n "$(FLOW_HOME)" || { echo "sta: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
 	@mkdir -p $(SYN_OUT)/timing
 	@for module in $(STA_MODELS); do \
-	  case " $(or $(UNITS),$(STA_MODEL_UNITS)) " in *" $(STA_MODEL_UNITS) "*) ;; *) continue ;; esac; \
+	  case " $(or $(UNITS),$(STA_MODEL_UNITS)) " in *" $(STA_MODEL_UNITS) "*|*" $$module "*) ;; *) continue ;; esac; \
 	  echo "sta: $(BUILD) $$module"; \
 	  rm -f $(SYN_OUT)/timing/$$module.txt $(SYN_OUT)/timing/$$module.lib; \
 	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$module ABX_MODULE=$$module ABX_MODEL=1 FLOW_HOME=$(FLOW_HOME) \
+	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$module.log 2>&1 \
+	    || { tail -5 $(SYN_OUT)/timing/$$module.log; rm -f $(SYN_OUT)/timing/$$module.txt; }; \
+	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$module.log || true; \
+	done
+	@for module in $(STA_BLOCKS); do \
+	  case " $(or $(UNITS),$(STA_BLOCKS)) " in *" $$module "*) ;; *) continue ;; esac; \
+	  echo "sta: $(BUILD) $$module"; \
+	  rm -f $(SYN_OUT)/timing/$$module.txt; \
+	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$module ABX_MODULE=$$module FLOW_HOME=$(FLOW_HOME) \
 	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$module.log 2>&1 \
 	    || { tail -5 $(SYN_OUT)/timing/$$module.log; rm -f $(SYN_OUT)/timing/$$module.txt; }; \
 	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$module.log || true; \
@@ -121,7 +133,7 @@ sta:
 	@ABX_OUT=$(SYN_OUT) ABX_MODELS="$(STA_MODELS)" FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta_top.tcl > $(SYN_OUT)/timing/top.log 2>&1 \
 	  || { tail -5 $(SYN_OUT)/timing/top.log; rm -f $(SYN_OUT)/timing/top.txt; }
 	@grep "^sta: whole design worst" $(SYN_OUT)/timing/top.log || true
-	@python3 syn/report.py $(SYN_OUT) $(STA_MODELS)
+	@python3 syn/report.py $(SYN_OUT) $(STA_MODELS) $(STA_BLOCKS)
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
 # concurrent assertions. Run with -j 3 to take the tasks in parallel.

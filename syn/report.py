@@ -100,27 +100,30 @@ def main():
                 record["paths"].append((float(field[1]), int(field[2]), field[3], field[4]))
             else:
                 record[field[0]] = field[1]
-        if "failing" in record and record["paths"]:
+        if "failing" in record and "internal" in record and record["paths"]:
             timing[unit] = record
 
     lines.append(f"| {'unit':<14} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} "
-                 f"| {'worst slack ps':>14} | {'levels':>6} | {'failing endpoints':>17} |")
-    lines.append(f"|{'-' * 16}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 16}|{'-' * 8}|{'-' * 19}|")
+                 f"| {'worst slack ps':>14} | {'levels':>6} | {'failing endpoints':>17} "
+                 f"| {'register to register ps':>23} |")
+    lines.append(f"|{'-' * 16}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 16}|{'-' * 8}|{'-' * 19}"
+                 f"|{'-' * 25}|")
     failed = False
     for unit, module in units:
         cells, flops, macros, area = total(module if module in modules else "\\" + module)
         if unit in timing:
             slack, levels, _, _ = timing[unit]["paths"][0]
             slack, levels, failing = f"{slack:.1f}", str(levels), timing[unit]["failing"]
+            internal = timing[unit]["internal"]
         else:
-            slack, levels, failing = "not timed", "-", "-"
+            slack, levels, failing, internal = "not timed", "-", "-", "-"
             failed = True
         lines.append(f"| {unit:<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
-                     f"| {slack:>14} | {levels:>6} | {failing:>17} |")
+                     f"| {slack:>14} | {levels:>6} | {failing:>17} | {internal:>23} |")
     cells, flops, macros, area = total("\\abx_top")
     worst = min((t["paths"][0][0] for t in timing.values()), default=float("nan"))
     lines.append(f"| {'total':<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
-                 f"| {worst:>14.1f} | {'':>6} | {'':>17} |")
+                 f"| {worst:>14.1f} | {'':>6} | {'':>17} | {'':>23} |")
 
     # Worst paths of every unit that fails
     for unit, record in sorted(timing.items()):

@@ -120,6 +120,20 @@ set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
                         -group_path_count 1000000 -endpoint_path_count 1]]
 set summary [open $out/timing/$unit.txt a]
 puts $summary "failing $failing"
+
+# Worst path that starts and ends at a flop or RAM macro of the unit. Paths
+# from and to unit ports carry the full port delays of the constraints, so
+# this is the figure that a fix inside the unit must meet.
+set sequential [concat [all_registers] [get_cells -hierarchical -quiet -filter "ref_name=~fake*"]]
+set internal [find_timing_paths -from $sequential -to $sequential -path_delay max \
+                -group_path_count 1 -endpoint_path_count 1]
+if {[llength $internal] == 0} {
+  puts $summary "internal none"
+} else {
+  puts $summary "internal [format %.1f [get_property [lindex $internal 0] slack]]"
+  report_checks -from $sequential -to $sequential -path_delay max -group_path_count 3 \
+    -fields {fanout cap slew} -digits 1 > $out/timing/$unit.internal.rpt
+}
 puts $summary "tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
 puts $summary "hold [sta::format_time [sta::worst_slack_cmd min] 1]"
 close $summary

@@ -100,7 +100,10 @@ puts "synth: fine"
 opt -fast -full
 memory_map
 opt -full
-techmap
+# Build carry chains as Kogge-Stone prefix trees. With the default map ABC
+# folds the carries back into a ripple of majority gates, which took a 40-bit
+# add 800 ps slower at the slow corner.
+techmap -map +/techmap.v -map +/choices/kogge-stone.v
 opt -fast
 chformal -remove
 delete t:\$print

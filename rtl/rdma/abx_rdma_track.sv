@@ -71,6 +71,13 @@ module abx_rdma_track
   logic      [ NUM_QUEUES-1:0]              q_dead_operand;
   logic      [ NUM_QUEUES-1:0]              q_dead_entry;
   logic      [ NUM_QUEUES-1:0][NUM_CTX-1:0] q_ctx_entry;
+  logic      [ NUM_QUEUES-1:0]              q_dead_entry_r;
+  logic      [ NUM_QUEUES-1:0][NUM_CTX-1:0] q_ctx_entry_r;
+  logic      [    NUM_CTX-1:0]              abort_r;
+  logic      [ NUM_QUEUES-1:0]              kill_r;
+  logic                                     new_operand_r;
+  qid_t                                     new_qid_r;
+  ctx_t                                     new_ctx_r;
   logic      [ NUM_QUEUES-1:0]              q_fence;
   qid_t      [    NUM_CTX-1:0]              ctx_qid_r;
   logic                                     ring_walk;
@@ -132,8 +139,11 @@ module abx_rdma_track
   end
 
   // Fence a queue while one of its jobs is aborted and until its dead reads are back.
-  // The entries are gathered per queue and context before the abort is applied, so
-  // that the abort only passes a short AND-OR on its way to the arbiter.
+  // The entries are gathered per queue and context and registered, so that the
+  // gather over every entry stays off the arbiter path and the abort only passes a
+  // short AND-OR. The gather is then one cycle old. The entry allocated in that
+  // cycle is added back, and an abort or kill of that cycle fences as the dead
+  // flags it set would. An entry retired in that cycle fences one cycle longer.
   always_comb begin
     q_dead_entry = '0;
     q_ctx_entry  = '0;
@@ -147,10 +157,33 @@ module abx_rdma_track
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_dead_entry_r <= '0;
+      q_ctx_entry_r <= '0;
+      abort_r <= '0;
+      kill_r <= '0;
+      new_operand_r <= 1'b0;
+      new_qid_r <= '0;
+      new_ctx_r <= '0;
+    end else begin
+      q_dead_entry_r <= q_dead_entry;
+      q_ctx_entry_r <= q_ctx_entry;
+      abort_r <= i_ctx_abort;
+      kill_r <= i_q_kill;
+      new_operand_r <= burst_go;
+      new_qid_r <= burst.qid;
+      new_ctx_r <= burst.ctx;
+    end
+  end
+
   always_comb begin
-    q_fence = '0;
+    q_fence = kill_r;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      q_dead_operand[q] = q_dead_entry[q] || (q_ctx_entry[q] & i_ctx_abort) != '0;
+      q_dead_operand[q] = q_dead_entry_r[q] || (q_ctx_entry_r[q] & (i_ctx_abort | abort_r)) != '0;
+    end
+    if (new_operand_r && i_ctx_abort[new_ctx_r]) begin
+      q_fence[new_qid_r] = 1'b1;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (i_ctx_abort[c]) begin
@@ -412,6 +445,15 @@ module abx_rdma_track
     operand_count_r <= ENTRY_CNT_W'(RD_OPERAND_LIMIT));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_count <= ENTRY_CNT_W'(RD_ENTRIES));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_go |-> !q_fence[burst.qid]);
+
+  // The fence from the registered gather covers the one from this cycle's entries
+  logic [NUM_QUEUES-1:0] exact_dead;
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      exact_dead[q] = q_dead_entry[q] || (q_ctx_entry[q] & i_ctx_abort) != '0;
+    end
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (exact_dead & ~q_fence) == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ring_valid && !o_ring_ready |=> i_ring_valid && $stable(
       i_ring_req
