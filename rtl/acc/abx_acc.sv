@@ -79,6 +79,8 @@ module abx_acc
     logic                  out_presented;
     logic                  sp_presented;
     logic                  sp_was_wb;
+    logic [ROW_W-1:0]      sp_row;
+    logic [LINE_IDX_W-1:0] sp_line;
   } walk_t;
 
   // Preload control, voted
@@ -140,6 +142,8 @@ module abx_acc
   logic       [       ROW_W:0]                                pre_row;
   logic                                                       pre_req;
   logic                                                       pre_take;
+  logic       [     ROW_W-1:0]                                pre_req_row;
+  logic       [LINE_IDX_W-1:0]                                pre_req_line;
 
   // Scratchpad responses
   logic                                                       rsp_expect;
@@ -360,10 +364,14 @@ module abx_acc
   assign pre_req = pre.active && pre_more && !slot_aborted[pre.slot] && !ctl.pre_bad[pre.slot];
   assign wb_req  = ctl.state[ctl.head] == SL_WRITE && walk.row_valid && !slot_aborted[ctl.head];
 
-  // Hold a presented request; otherwise preload reads go before writeback
+  // Hold a presented request; otherwise preload reads go before writeback. A presented
+  // preload read keeps its row and line in the voted walk, so an upset line counter cannot
+  // change a request that waits.
   logic sp_use_wb;
 
   assign sp_use_wb = walk.sp_presented ? walk.sp_was_wb : !pre_req;
+  assign pre_req_row = walk.sp_presented ? walk.sp_row : pre_row[ROW_W-1:0];
+  assign pre_req_line = walk.sp_presented ? walk.sp_line : pre_line;
   assign o_sp_valid = walk.sp_presented || (sp_use_wb ? wb_req : pre_req);
   assign pre_take = o_sp_valid && i_sp_ready && !sp_use_wb;
   assign wb_take = o_sp_valid && i_sp_ready && sp_use_wb;
@@ -378,7 +386,7 @@ module abx_acc
         o_sp_req.wdata[32*v+:32] = row_r[int'(walk.wb_line)*LINE_VALS+v][31:0];
       end
     end else begin
-      o_sp_req.addr = psum_line(pass[pre.slot].tile, pre_row[ROW_W-1:0], pre_line);
+      o_sp_req.addr = psum_line(pass[pre.slot].tile, pre_req_row, pre_req_line);
     end
   end
 
@@ -473,7 +481,7 @@ module abx_acc
 
   logic [SPAD_RD_LAT:0][TRACK_W-1:0] track;
 
-  assign track[0] = {pre_take, pre.slot, pre_row[ROW_W-1:0], pre_line};
+  assign track[0] = {pre_take, pre.slot, pre_req_row, pre_req_line};
 
   for (genvar i = 1; i <= SPAD_RD_LAT; i++) begin : g_rsp_track
     abx_vote #(
@@ -635,6 +643,10 @@ module abx_acc
     walk_nxt.out_presented = o_out_valid && !i_out_ready;
     walk_nxt.sp_presented = o_sp_valid && !i_sp_ready;
     walk_nxt.sp_was_wb = sp_use_wb;
+    if (!walk.sp_presented) begin
+      walk_nxt.sp_row  = pre_row[ROW_W-1:0];
+      walk_nxt.sp_line = pre_line;
+    end
 
     if (!head_out) begin
       walk_nxt.rd_row = '0;
@@ -848,6 +860,8 @@ module abx_acc
   // Report poisoned preloads and tile-buffer parity at writeback, once a pass
   logic      [SLOTS-1:0] poison_hit;
   slot_idx_t             err_pick;
+  logic                  err_valid_r;
+  job_err_t              err_r;
 
   always_comb begin
     err_pick = '0;
@@ -863,15 +877,15 @@ module abx_acc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_sent_r <= '0;
-      o_err_valid <= 1'b0;
-      o_err <= '0;
+      err_valid_r <= 1'b0;
+      err_r <= '0;
     end else begin
-      o_err_valid <= err_want != '0;
+      err_valid_r <= err_want != '0;
       if (err_want != '0) begin
-        o_err.ctx <= pass[err_pick].ctx;
-        o_err.code <= poison_hit[err_pick] ? ST_POISON : ST_CHECKSUM;
-        o_err.detail <= poison_hit[err_pick] ? 8'd0 : CSUM_DETAIL_PARITY;
-        o_err.addr <= '0;
+        err_r.ctx <= pass[err_pick].ctx;
+        err_r.code <= poison_hit[err_pick] ? ST_POISON : ST_CHECKSUM;
+        err_r.detail <= poison_hit[err_pick] ? 8'd0 : CSUM_DETAIL_PARITY;
+        err_r.addr <= '0;
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (lane_start[s]) begin
@@ -882,6 +896,9 @@ module abx_acc
       end
     end
   end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
 
   // Contexts with a pass in a slot
   always_comb begin

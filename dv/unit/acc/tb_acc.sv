@@ -185,6 +185,7 @@ module tb_acc;
     FAULT_STASH_COL,
     FAULT_STASH_VALUE,
     FAULT_PRE_ROW,
+    FAULT_PRE_ROW_HELD,
     FAULT_PRE_SHADOW,
     FAULT_PRE_OUT
   } fault_e;
@@ -588,11 +589,12 @@ module tb_acc;
     p.expect_bad = p.fault inside {FAULT_DRAIN, FAULT_CHECK, FAULT_ARRAY, FAULT_TILE_PARITY,
                                    FAULT_FOLD, FAULT_GAP, FAULT_NO_CHECK, FAULT_TAG,
                                    FAULT_STASH_COL, FAULT_STASH_VALUE, FAULT_PRE_ROW,
-                                   FAULT_PRE_SHADOW, FAULT_PRE_OUT};
+                                   FAULT_PRE_ROW_HELD, FAULT_PRE_SHADOW, FAULT_PRE_OUT};
     inflight[int'(p.pass.id)] = p;
     issue_q.push_back(p);
     if (p.fault inside {FAULT_TILE_PARITY, FAULT_FOLD, FAULT_WRITEBACK, FAULT_STASH_COL,
-                        FAULT_STASH_VALUE, FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT}) begin
+                        FAULT_STASH_VALUE, FAULT_PRE_ROW, FAULT_PRE_ROW_HELD, FAULT_PRE_SHADOW,
+                        FAULT_PRE_OUT}) begin
       fork
         inject_later(p);
       join_none
@@ -830,6 +832,22 @@ module tb_acc;
         endcase
         $display("%s: line %0d bit %0d flipped at cycle %0d", p.fault.name(), line, bit_index,
                  cycle);
+      end
+      FAULT_PRE_ROW_HELD: begin
+        // Flip the counter of the line whose read the scratchpad refuses, so the request
+        // must hold while its counter changes
+        int bit_index;
+        int line;
+        bit_index = $urandom_range(0, $bits(u_dut.pre_row_r[0]) - 1);
+        @(negedge i_clk);
+        while (!(u_dut.pre.active && u_dut.pre.slot == slot && u_dut.o_sp_valid &&
+                 !u_dut.i_sp_ready && !u_dut.sp_use_wb) && cycle - start < TIMEOUT) begin
+          @(negedge i_clk);
+        end
+        line = int'(u_dut.pre_line);
+        u_dut.pre_row_r[line][bit_index] ^= 1'b1;
+        $display("%s: line %0d bit %0d flipped under a waiting read at cycle %0d", p.fault.name(),
+                 line, bit_index, cycle);
       end
       default: begin
         // Break a parity bit while the tile is written back or streamed

@@ -30,14 +30,16 @@ task automatic run_fault(string name, fmt_in_e fmt, fault_e fault, bit single = 
   int bad_before;
   int bad_passes_before;
   int pulses_before;
+  bit preload_fault;
   bad_before = done_bad + outcome_bad + data_bad + beat_bad;
   bad_passes_before = bad_passes;
   pulses_before = cksum_pulses;
+  preload_fault = fault inside {FAULT_PRE_ROW, FAULT_PRE_ROW_HELD, FAULT_PRE_SHADOW, FAULT_PRE_OUT};
   if (single) begin
     // The job's only pass, so no later pass can push it along
     run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, 1, 1, $urandom_range(1, ARRAY_ROWS),
             $urandom_range(1, ARRAY_COLS), 1, $urandom_range(1, K_STEP), fault, 0);
-  end else if (fault inside {FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT}) begin
+  end else if (preload_fault) begin
     // Preload every row, so the preload lasts past the moment of the upset
     run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M),
             $urandom_range(1, TILES_N), ARRAY_ROWS, $urandom_range(1, ARRAY_COLS), 2,
@@ -497,6 +499,9 @@ task automatic run_tests();
   run_fault("stash column upset, integer", FMT_INT8, FAULT_STASH_COL);
   run_fault("stash value upset, integer", FMT_INT4, FAULT_STASH_VALUE);
   run_fault("preload row counter upset", FMT_INT8, FAULT_PRE_ROW);
+  sp_ready_pct = 50;
+  run_fault("preload row counter upset under a waiting read", FMT_INT8, FAULT_PRE_ROW_HELD);
+  sp_ready_pct = 95;
   run_fault("preload row counter shadow upset", FMT_INT4, FAULT_PRE_SHADOW);
   run_fault("outstanding preload count upset", FMT_INT8, FAULT_PRE_OUT);
   if (FP_ENABLE) begin
