@@ -122,7 +122,7 @@ summarize_ranges() {
   done < "$list"
   echo "campaign: $finished of $asked upsets finished"
   if [ "$unfinished" -gt 0 ]; then
-    echo "campaign: STOPPED, $unfinished of the ranges did not finish, so every figure below is of a partial run"
+    echo "campaign: INCOMPLETE, $unfinished of the ranges did not finish, so every figure below is of a partial run"
   fi
 }
 
