@@ -20,10 +20,10 @@ BUILD is small, server or edge.
   -n        skip the build and reuse the folder's binary
 
 ABX_VFLAGS adds Verilator arguments to the build, ABX_JOBS sets its compile
-jobs (default every core), ABX_OUTPUT_GROUPS the number of C++ compile units
-(default 64), ABX_COV_DIR names a folder for each test's coverage data,
-ABX_HIER=1 builds the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt),
-and ABX_SERVER_LOCK names a lock file that a server build holds.
+jobs (default every core), ABX_COV_DIR names a folder for each test's coverage
+data, ABX_HIER=1 builds the repeated cells as hierarchical blocks
+(dv/tb/abx_tb.vlt), ABX_SERVER_LOCK names a lock file that a server build
+holds, and ABX_BUILD_LOCK one that a small or edge build holds.
 USAGE
 }
 
@@ -169,11 +169,6 @@ if [ $skip_build -eq 0 ]; then
   speed_flags+=" -MAKEFLAGS OPT_FAST=${ABX_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=${ABX_OPT_SLOW:--O0}"
   speed_flags+=" -MAKEFLAGS OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}"
   speed_flags+=" --x-assign unique --x-initial unique"
-  # Join the generated files into a fixed number of compile units, after ABX_VFLAGS
-  # so that this setting wins. Verilator's default of one unit per compile job makes
-  # units of gigabytes, and one unit per file reads the precompiled header of the
-  # server testbench a thousand times.
-  groups="--output-groups ${ABX_OUTPUT_GROUPS:-64}"
   # Verilate the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt) only when
   # ABX_HIER=1 asks for it, because its parallel make can enter a block's folder
   # before the block's makefile exists ("No targets"). The fault-injection build
@@ -182,16 +177,18 @@ if [ $skip_build -eq 0 ]; then
   [ "${ABX_HIER:-0}" = 1 ] && hier_args=(--hierarchical dv/tb/abx_tb.vlt)
   [[ " ${extra_args[*]} " == *" +define+ABX_TB_FAULT "* ]] && hier_args=()
   # Build the server testbench under a lock when asked, because two of its builds
-  # side by side can exhaust a shared machine's memory
+  # side by side can exhaust a shared machine's memory. The small and edge builds can
+  # take turns under a lock of their own.
   lock=()
   [ "$build" = server ] && [ -n "${ABX_SERVER_LOCK:-}" ] && lock=(flock "$ABX_SERVER_LOCK")
+  [ "$build" != server ] && [ -n "${ABX_BUILD_LOCK:-}" ] && lock=(flock "$ABX_BUILD_LOCK")
   echo "building $build testbench from $filelist into $outdir"
   start=$(date +%s)
   # The testbench is behavioural code outside the RTL lint rules, so its lint and
   # style warnings are off here; the lint target covers the RTL.
   # shellcheck disable=SC2086
   if ! "${lock[@]}" verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
-      $speed_flags ${ABX_VFLAGS:-} $groups \
+      $speed_flags ${ABX_VFLAGS:-} \
       -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
       --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
       -CFLAGS "-I$root/dv/model" \

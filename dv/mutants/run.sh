@@ -67,6 +67,11 @@ outdir=$(cd "$outdir" && pwd)
 # Keep each build of the top-level testbench to two compile jobs
 export ABX_JOBS=${ABX_JOBS:-2}
 
+# Compile each generated C++ file on its own, so that with a compiler cache a row
+# recompiles only the files that its line changes. Verilator otherwise joins them
+# into one file per compile job, and a one-line change rebuilds half a testbench.
+export ABX_VFLAGS="${ABX_VFLAGS:-} --output-groups 0"
+
 # Set the C++ optimisation of every testbench build, for example -O0 for rows
 # whose test is short. Keep it when a mutant can hang, because only the
 # testbench's cycle watchdog turns a hang into a kill.
