@@ -177,7 +177,8 @@ fi
 # Summarize, and fail a campaign that did not finish
 (
   summarize_ranges
-  summarize_upsets || status=1
+  # Leave out the upset summary when only the tests of -a were asked for
+  [ "$asked" -eq 0 ] || summarize_upsets || status=1
   [ "$unfinished" -eq 0 ] || status=1
   exit "$status"
 ) | tee "$out/summary.txt"
