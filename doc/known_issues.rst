@@ -28,18 +28,6 @@ Failing tests
        pointer leaves a later job waiting for ever, and an upset column field
        can fold a value into the wrong column with the row sum unchanged (see
        Weaknesses).
-   * - top_stash_upset_retry, top_stash_upset_twice (suite fault_small)
-     - The accumulator's lane stash FIFOs carry no protection. On the small
-       build one upset entry bit gives a wrong D with status OK, and one upset
-       bit of a read pointer, write pointer, count or valid flag leaves the job
-       or the next job on the same block waiting for ever. A stash entry or
-       write-pointer bit held through a pass also hangs the job instead of
-       failing it with CHECKSUM detail 1.
-   * - top_preload_upset_retry (suite fault_small)
-     - The accumulator's preload counters (``pre_row_r``, ``pre_out_r``) carry
-       no protection. On the small build one upset there leaves the job
-       waiting for ever, or, made while the counter is idle, the next job on
-       the same block.
    * - coverage (``make coverage``)
      - 4 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps (reached only by
@@ -144,6 +132,14 @@ Weaknesses found by review, probes and unit tests
        reading the RTL and were not tested. An upset of a stash entry's
        column or value, or of a preload counter during its preload, is
        detected and not corrected, so it costs its pass a retry.
+   * - Scratchpad assertions after a preload counter upset
+     - An upset of the accumulator's preload row counter (``pre_row_r``) during
+       its preload makes two of the scratchpad's own assertions fail five
+       cycles later (``abx_spad.sv`` line 269 and ``abx_spad_rsp.sv`` line 153,
+       bank 2), in each of the 4 upsets that landed in a preload on the small
+       build. The pass is charged and retried and D is exact, but an invariant
+       of the scratchpad's port is broken (top_preload_upset_retry, suite
+       fault_small, seed 99).
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
