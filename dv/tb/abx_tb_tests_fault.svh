@@ -614,7 +614,7 @@ task automatic upset_window(output longint unsigned window);
 endtask
 
 // One upset mid-job into a TARGET register: retried once, exact, counted, and the
-// next job on the same block is exact without a retry. Jobs are repeated with fresh
+// next job on the same block is exact. Jobs are repeated with fresh
 // upsets until one upset had an effect. With OUTCOME=any every attempt runs, an
 // upset corrected in place also passes, and at least one upset must have landed
 // in a register that was changing.
@@ -757,7 +757,8 @@ task automatic test_top_upset_twice();
       void'(collect_returns(rings[0], 0, returned));
       scoreboard.expect_no_retry = keep;
       check_upset_ok(job, retried);
-      $display("[%0t] %s came back OK%s", $time, job.name, retried ? " after a retry" : "");
+      if (retried) $display("[%0t] %s came back OK after a retry", $time, job.name);
+      else $display("[%0t] %s came back OK", $time, job.name);
     end else begin
       failed++;
       $display("[%0t] %s failed with code %h detail %h after %0d retries", $time, job.name,
