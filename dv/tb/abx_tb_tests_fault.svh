@@ -153,13 +153,17 @@ endtask
 
 // Small job of one or a few passes, drawn from the upset number
 function automatic abx_job upset_job(int unsigned index, int unsigned in_format);
-  abx_job job = gemm_job(
+  int unsigned k_steps = 1;
+  abx_job job;
+  // Span K_STEPS K steps when asked, for registers that work only between K steps
+  void'($value$plusargs("K_STEPS=%d", k_steps));
+  job = gemm_job(
       $sformatf(
           "upset_%0d", index
       ),
       abx_cfg_pkg::ARRAY_ROWS + $urandom % abx_cfg_pkg::ARRAY_ROWS,
       abx_cfg_pkg::ARRAY_COLS / 2 + $urandom % abx_cfg_pkg::ARRAY_COLS,
-      16 + $urandom % 80,
+      (k_steps > 1 ? (k_steps - 1) * abx_cfg_pkg::K_STEP : 0) + 16 + $urandom % 80,
       in_format,
       ABX_OUT_INT32
   );
