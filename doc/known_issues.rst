@@ -137,9 +137,11 @@ Weaknesses found by review, probes and unit tests
        its preload makes two of the scratchpad's own assertions fail five
        cycles later (``abx_spad.sv`` line 269 and ``abx_spad_rsp.sv`` line 153,
        bank 2), in each of the 4 upsets that landed in a preload on the small
-       build. The pass is charged and retried and D is exact, but an invariant
-       of the scratchpad's port is broken (top_preload_upset_retry, suite
-       fault_small, seed 99).
+       build and in 4 of the 6 on the edge build. The pass is charged and
+       retried and D is exact, but an invariant of the scratchpad's port is
+       broken (top_preload_upset_retry with ``pre_row_r``, seed 99 of
+       ``dv/tests/fault_small.list`` and seed 136 of
+       ``dv/tests/fault_edge.list``).
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
