@@ -141,7 +141,9 @@ Weaknesses found by review, probes and unit tests
        retried and D is exact, but an invariant of the scratchpad's port is
        broken (top_preload_upset_retry with ``pre_row_r``, seed 99 of
        ``dv/tests/fault_small.list`` and seed 136 of
-       ``dv/tests/fault_edge.list``).
+       ``dv/tests/fault_edge.list``). These runs were made before a waiting
+       preload read was made to hold its row and line in the voted walk, and
+       have not been repeated since.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
