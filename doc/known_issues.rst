@@ -190,6 +190,12 @@ Weaknesses found by review, probes and unit tests
      - Jobs use the array in dispatch order, so a job whose reads are slow
        without an error delays the jobs dispatched after it on every queue
        until its cycle budget expires. A job without a budget is not bounded.
+   * - Progress of a stopped top-level test
+     - ``dv/run_tests.sh`` writes each test's output to its log through a
+       block buffer, so a test stopped by its wall-clock limit or killed can
+       leave an empty log without its progress lines. Two runs of the script
+       cannot share a build folder, because each deletes the folder's logs
+       when it starts.
    * - Unit test scripts
      - The scripts of the accumulator, post, ring, feeder, array and ras unit
        testbenches still carry their own build and run steps instead of the
@@ -214,15 +220,16 @@ Features and sign-off steps not yet built
 - ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
   synthesized netlist have not been run.
 - The server upset campaign (``make campaign``) has not run to its end (see
-  Targets). The upset tests of ``dv/tests/fault_server.list`` pass on the
-  server build, but they run in ``make long`` and not in CI, because the
-  server fault-injection testbench takes 22 to 36 minutes to build.
-- Of the 27 tests of the reduced build that run on the server build only in
-  ``make long`` (``dv/tests/server_long.list``), 26 have run on the server
-  build and passed, on the RTL before the voted accumulator registers and the
-  registered ring configuration. top_port_limits has no verdict there: it
-  needs about 2.5 million cycles (three to four hours) and showed no error in
-  the 600,000 cycles it ran. The polling version of top_scrub_idle_line has
-  not run on the server build (the version before it passed, 328,757
-  cycles), and top_port_read_limit and top_port_write_limit, added to the
-  list later, have not run there either.
+  Targets). The first six upset tests of ``dv/tests/fault_server.list``
+  passed on the server build, and the eleven stash and preload rows added
+  since have not run there. They run in ``make long`` and not in CI, because
+  the server fault-injection testbench takes 22 to 36 minutes to build.
+- Of the 30 tests of ``dv/tests/server_long.list``, which run on the server
+  build only in ``make long``, 29 have run on the server build and passed.
+  These runs were on the RTL before the protected accumulator stash and the
+  registered fence gather of the read tracker. They include
+  top_port_read_limit (576,425 cycles, 64 reads outstanding for 3,986
+  cycles), top_port_write_limit (140,316 cycles, 32 writes outstanding for
+  41,331 cycles) and the polling version of top_scrub_idle_line (263,549
+  cycles). top_port_limits has no verdict there. It needs about 2.5 million
+  cycles, and no run has gone past 600,000 cycles without an error.

@@ -92,7 +92,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.2 % (924 of 931 points), branches 98.7 % (1,758 of 1,782), 111 of 115 cover points hit, excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
-| Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list, and 26 of the 29 tests of the server long list, have run and passed on it; top_port_limits (about 2.5 million cycles) has no verdict there, and top_port_read_limit and top_port_write_limit have not run there. | `make test` (suites top_small, top_edge, top_server); `make long` (server_long) |
+| Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list have run and passed on it, and 29 of the 30 tests of the server long list have also passed on it, on the RTL before the protected accumulator stash. top_port_limits (about 2.5 million cycles) has no verdict there. | `make test` (suites top_small, top_edge, top_server); `make long` (server_long) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
