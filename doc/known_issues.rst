@@ -143,7 +143,12 @@ Weaknesses found by review, probes and unit tests
        column scale chain serve FP passes only. Both findings come from
        reading the RTL and were not tested. An upset of a stash entry's
        column or value, or of a preload counter during its preload, is
-       detected and not corrected, so it costs its pass a retry.
+       detected and not corrected, so it costs its pass a retry. An upset of
+       the head row register (``row_r``) while its writeback request waits
+       for the scratchpad changes the write data under a presented request.
+       The entry parity then fails the job with CHECKSUM detail 2 at the
+       write, but the request handshake assertion fires as well. This too
+       comes from reading the RTL.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
