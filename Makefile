@@ -91,8 +91,8 @@ $(SYN_OUT)/parts/%.v: $(SYN_SOURCES)
 # takes their timing models, because the flat array does not fit in memory.
 STA_MODELS      := abx_array_cell abx_array_chk
 STA_MODEL_UNITS := u_array
-# Lanes of units too large to time whole, each timed alone as well
-STA_BLOCKS      := abx_acc_lane abx_post_lane
+# Repeated blocks of the units too large to time whole, each timed alone
+STA_BLOCKS      := abx_acc_lane abx_post_lane abx_feed_port abx_spad_rsp
 empty :=
 space := $(empty) $(empty)
 sta:

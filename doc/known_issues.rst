@@ -58,22 +58,27 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
-     - Missed after two attempts. Server build, each unit buffered and timed
-       on its own with the port delays of the constraints at its boundary
-       (``make synth BUILD=server``): rdma -398.8 ps (from the abort input,
-       which is a register output in ras, so the input delay is likely
-       pessimistic), wdma -322.7 ps (row address add), csr -92.7 ps (log
-       counter from its input) and ring -26.1 ps (avail.idx check to the
-       fetch count). The MAC cell alone misses by 74.2 ps and the check cell
-       by 332.7 ps, the accumulator lane alone by 821.5 ps (converter
-       normalization) and the post lane alone by 186.0 ps. The failing
-       register-to-register paths that were read are ripple-carry adders,
-       because Yosys maps adders to a ripple carry by default; a
-       Kogge-Stone map took a 40-bit add from -14 to +614 ps but is not in
-       the flow yet. The accumulator, feeder, post and scratchpad were not
-       timed whole, and the whole design was not timed. The edge table in
-       the README is from older RTL; ring, cmpl and csr timed alone on the
-       edge build now meet the clock (+26.6, +423.4 and +236.7 ps).
+     - Not shown for the whole design, which has not been timed. Every
+       adder is now built as a Kogge-Stone prefix tree. Server build, each
+       unit buffered and timed on its own with the port delays of the
+       constraints at its boundary (``make synth BUILD=server``, then
+       ``make sta BUILD=server UNITS=...``): cmpl, csr, ras, ring, seq,
+       wdma, the MAC cell, the check cell and the post lane meet the clock.
+       rdma misses by 294.4 ps, on paths from its abort input only, and its
+       worst register-to-register path has +51.8 ps. That input comes
+       straight from a flop in ras, so the input delay of the constraints
+       overstates its arrival, but the two units were not timed together.
+       The accumulator lane alone misses by 208.6 ps in its integer-to-FP32
+       converter, where the leading-zero count and the normalizing shift
+       share one stage. The accumulator, array, feeder, post and scratchpad
+       were not timed whole. Edge build (``make synth BUILD=edge``, stopped
+       during the accumulator): the feeder misses by 415.8 ps between its own
+       registers, from the voted control of a port's response FIFO through
+       the check of the head word into the transpose buffer's fill flags.
+       rdma misses by 110.1 ps from its abort and queue-kill inputs only
+       (+256.9 ps register to register). Every other unit, the MAC and check
+       cells and the accumulator and post lanes meet the clock, and the
+       accumulator and post were not timed whole.
    * - 99 % of single-bit upsets detected or corrected
      - Not met, and the server campaign has not run to its end. It was
        stopped at the time limit after 1,179 of its 2,000 upsets (``make

@@ -100,9 +100,8 @@ puts "synth: fine"
 opt -fast -full
 memory_map
 opt -full
-# Build carry chains as Kogge-Stone prefix trees. With the default map ABC
-# folds the carries back into a ripple of majority gates, which took a 40-bit
-# add 800 ps slower at the slow corner.
+# Build carry chains as Kogge-Stone prefix trees, because with the default
+# map ABC folds long carries back into a ripple of majority gates
 techmap -map +/techmap.v -map +/choices/kogge-stone.v
 opt -fast
 chformal -remove

@@ -63,8 +63,8 @@ make lint elab test coverage formal mutants
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points (`dv/cov/`), from the small-build top-level list, the upset tests and the unit testbenches; fails below 90 % or on a missed cover point | yes |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the test named in its row | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` and a Verilator run of each harness with its concurrent assertions | yes |
-| `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept, one run for the shared modules, one for each unit and one for the top, reusing parts whose sources have not changed; then `make sta`; also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
-| `make sta BUILD=server\|edge [UNITS=...]` | timing of an existing netlist at the slow corner: each unit is buffered by OpenROAD's `repair_design` and timed on its own with the port delays of the constraints at its boundary, the MAC and check cells alone with the array timed on their timing models, then the buffered units are timed together with OpenSTA (`sta`) | no |
+| `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept and every adder built as a Kogge-Stone prefix tree, one run for the shared modules, one for each unit and one for the top, reusing parts whose sources have not changed; then `make sta`; also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
+| `make sta BUILD=server\|edge [UNITS=...]` | timing of an existing netlist at the slow corner: each unit is buffered by OpenROAD's `repair_design` and timed on its own with the port delays of the constraints at its boundary, the MAC and check cells alone with the array timed on their timing models, the accumulator lane, post lane, feeder port and scratchpad response block alone, then the buffered units are timed together with OpenSTA (`sta`); each unit's worst path between its own flops and RAM macros is reported beside its worst path | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default, because it ran the server testbench about five times slower than the flat build.
@@ -87,8 +87,8 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.84 beats a cycle (server), 0.88 (edge) | `dv/unit/rdma/run.sh` |
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.584 beats a cycle (server), 0.458 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all ports active | 4.9 to 5.1 lines a cycle, worst wait 23 cycles against a bound of 25 | `dv/unit/spad/run.sh` |
-| Synthesis, server build, ASAP7 | 7,318,560 cells, 1,134,598 flops, 1,585 RAM macros, 1,614,398 um2 in 58.7 minutes of Yosys. Of the units timed whole, the worst slack is -398.8 ps (rdma, from an input port) against 1.74 ns; the accumulator lane alone is at -821.5 ps. Table below. | `make synth BUILD=server` |
-| Synthesis, edge build, ASAP7 | 1,829,007 cells, 294,638 flops, 391 RAM macros, 406,224 um2; every voter keeps three flops per bit. Worst slack of the units timed on their own after buffering -933 ps (ring) against 1.74 ns, on older RTL; table below. | `make synth BUILD=edge` |
+| Synthesis, server build, ASAP7 | 7,664,728 cells, 1,147,436 flops, 1,585 RAM macros, 1,654,691 um2 in 71 minutes of Yosys (summed over the parts); every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: cmpl, csr, ras, ring, seq and wdma meet, rdma misses by 294.4 ps from its abort input only (+51.8 ps register to register), and the accumulator lane alone misses by 208.6 ps. Table below. | `make synth BUILD=server`, `make sta BUILD=server UNITS=...` |
+| Synthesis, edge build, ASAP7 | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.2 % (924 of 931 points), branches 98.7 % (1,758 of 1,782), 111 of 115 cover points hit, excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
@@ -98,45 +98,44 @@ Each figure below names the target or script that measured it in this tree. Targ
 
 ### Synthesis of the server build
 
-Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Each unit was buffered and timed on its own at the slow corner against 1.74 ns, with the port delays of the constraints at its boundary, so paths that start at a unit port are pessimistic. The MAC and check cells are timed alone, and the array is timed with their timing models. The accumulator, feeder, post and scratchpad were not timed whole, and the whole design was not timed; the figure in parentheses is the block of that unit that was timed alone.
+Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Each unit was buffered and timed on its own at the slow corner against 1.74 ns, with the port delays of the constraints at its boundary, so paths that start or end at a unit port are pessimistic. The register-to-register column gives the worst path between the unit's own flops and RAM macros. The accumulator, array, feeder, post and scratchpad were not timed whole, and the whole design was not timed. For those units the figure in parentheses is a repeated block timed alone.
 
-| unit | cells | flops | RAM macros | area (um2) | worst slack (ps) | logic levels |
-|---|---|---|---|---|---|---|
-| acc | 2,724,401 | 407,160 | 0 | 390,607 | not timed (lane -821.5) | 35 |
-| array | 3,027,405 | 384,599 | 0 | 433,062 | +1,114.9 with cell models (MAC cell -74.2, check cell -332.7) | 37 (cells) |
-| cmpl | 94,677 | 18,286 | 0 | 13,919 | +391.8 | 16 |
-| csr | 27,100 | 4,813 | 0 | 4,131 | -92.7 | 21 |
-| feed | 563,812 | 175,798 | 0 | 110,408 | not timed (port block +336.8) | |
-| post | 320,364 | 65,483 | 0 | 49,214 | not timed (lane -186.0) | 37 |
-| ras | 26,034 | 4,754 | 2 | 4,382 | +102.7 | 22 |
-| rdma | 110,527 | 20,578 | 26 | 18,749 | -398.8 | 30 |
-| ring | 88,680 | 21,241 | 12 | 15,507 | -26.1 | 30 |
-| seq | 17,178 | 1,974 | 0 | 2,277 | +83.6 | 11 |
-| spad | 218,218 | 13,651 | 1,536 | 555,819 | not timed (response block +862.9) | |
-| wdma | 100,162 | 16,261 | 9 | 16,324 | -322.7 | 41 |
-| total | 7,318,560 | 1,134,598 | 1,585 | 1,614,398 | | |
+| unit | cells | flops | RAM macros | area (um2) | worst slack (ps) | register to register (ps) | logic levels |
+|---|---|---|---|---|---|---|---|
+| acc | 2,807,018 | 419,871 | 0 | 402,546 | not timed (lane -208.6) | | 31 (lane) |
+| array | 3,280,845 | 384,599 | 0 | 460,121 | not timed (MAC cell +633.4, check cell +191.1) | | 25 (cells) |
+| cmpl | 95,411 | 18,286 | 0 | 14,009 | +432.0 | +581.8 | 5 |
+| csr | 27,866 | 4,813 | 0 | 4,201 | +214.9 | +408.5 | 18 |
+| feed | 566,900 | 175,798 | 0 | 110,726 | not timed | | |
+| post | 321,222 | 65,515 | 0 | 49,505 | not timed (lane +232.2) | | 21 (lane) |
+| ras | 26,414 | 4,754 | 2 | 4,410 | +132.5 | +516.6 | 23 |
+| rdma | 112,504 | 20,673 | 26 | 18,953 | -294.4 | +51.8 | 29 |
+| ring | 89,758 | 21,241 | 12 | 15,616 | +99.7 | not reported | 28 |
+| seq | 17,539 | 1,974 | 0 | 2,300 | +120.5 | +408.0 | 12 |
+| spad | 218,775 | 13,651 | 1,536 | 555,910 | not timed | | |
+| wdma | 100,474 | 16,261 | 9 | 16,396 | +239.8 | +263.5 | 18 |
+| total | 7,664,728 | 1,147,436 | 1,585 | 1,654,691 | | | |
 
-Measured with `make synth BUILD=server` on the RTL before the accumulator's voted scratchpad response tracker.
+The parts were synthesized with `make synth BUILD=server` and timed with `make sta BUILD=server UNITS=...`, a few units at a time. The ring was timed before the register-to-register figure was added to the report, so its row has none, and its worst slack bounds it from below. Every failing path of rdma starts at its abort input (`i_ctx_abort`), which ras drives straight from a flop, so the 522 ps input delay of the constraints overstates its arrival. The accumulator lane misses in its integer-to-FP32 converter, where the leading-zero count and the normalizing shift share one stage.
 
 ### Synthesis of the edge build
 
-The ring, completion engine and register file were changed after this table to shorten their paths. Each of them timed alone on the edge build now meets 1.74 ns (+26.6, +423.4 and +236.7 ps).
+The edge build was synthesized and timed the same way, every unit on its own. The accumulator and post were not timed whole, because the accumulator's buffering step was stopped after 26 minutes, and the whole design was not timed.
 
-Each unit was buffered and timed on its own at the slow corner against 1.74 ns, with the port delays of the constraints at its boundary, so paths that start at a unit port are pessimistic. The figures were taken on the RTL before this tree's timing changes to post, rdma, wdma and acc, and the array is shown by its cell and check cell timed alone.
+| unit | cells | flops | RAM macros | area (um2) | worst slack (ps) | register to register (ps) | logic levels |
+|---|---|---|---|---|---|---|---|
+| acc | 662,092 | 106,660 | 0 | 96,433 | not timed (lane +26.2) | | 30 (lane) |
+| array | 569,077 | 75,475 | 0 | 83,023 | +1,079.8 with cell models (MAC cell +800.9, check cell +369.5) | +1,336.1 | 23 (cells) |
+| cmpl | 47,914 | 9,452 | 0 | 7,129 | +419.6 | +688.6 | 5 |
+| csr | 20,277 | 3,357 | 0 | 3,036 | +256.8 | +579.2 | 17 |
+| feed | 144,572 | 41,978 | 0 | 27,354 | -415.8 | -415.8 | 32 |
+| post | 159,767 | 33,929 | 0 | 24,954 | not timed (lane +230.3) | | 21 (lane) |
+| ras | 31,579 | 6,025 | 0 | 4,755 | +113.8 | +537.3 | 23 |
+| rdma | 88,780 | 18,019 | 2 | 13,863 | -110.1 | +256.9 | 25 |
+| ring | 88,487 | 21,426 | 0 | 14,591 | +211.7 | +261.1 | 8 |
+| seq | 17,482 | 1,950 | 0 | 2,297 | +220.1 | +409.4 | 11 |
+| spad | 95,621 | 7,216 | 384 | 144,495 | +21.6 | +696.4 | 14 |
+| wdma | 77,813 | 12,402 | 10 | 13,510 | +222.8 | +222.8 | 23 |
+| total | 2,003,463 | 337,889 | 396 | 435,439 | | | |
 
-| unit | cells | flops | RAM macros | area (um2) | worst slack (ps) | logic levels |
-|---|---|---|---|---|---|---|
-| acc | 515,768 | 76,365 | 0 | 72,679 | -520 | 44 |
-| array | 569,781 | 74,899 | 0 | 83,458 | not timed (cell +728, check cell +38) | |
-| cmpl | 46,549 | 8,192 | 0 | 6,618 | -747 | 26 |
-| csr | 20,263 | 3,357 | 0 | 2,972 | +3 | 20 |
-| feed | 143,744 | 42,140 | 0 | 27,434 | -398 | 35 |
-| post | 143,456 | 25,444 | 0 | 20,954 | -551 | 33 |
-| ras | 31,372 | 6,001 | 0 | 4,749 | -29 | 24 |
-| rdma | 88,128 | 17,969 | 2 | 13,662 | -383 | 31 |
-| ring | 80,720 | 19,242 | 0 | 13,274 | -933 | 32 |
-| seq | 16,876 | 1,950 | 0 | 2,233 | +94 | 27 |
-| spad | 96,992 | 7,216 | 384 | 146,706 | +18 | 14 |
-| wdma | 75,356 | 11,863 | 5 | 11,485 | -274 | 40 |
-
-Measured with `make synth BUILD=edge`.
+Measured with `make synth BUILD=edge`. rdma fails only on paths from its abort and queue-kill inputs (`i_ctx_abort`, `i_q_kill`), which ras drives from a flop and from a decode of its queue state. The feeder's failing paths run from the voted control of a port's response FIFO, through the check of the head word, into the fill flags of the transpose buffer.
