@@ -22,12 +22,12 @@ Failing tests
        difference is not array time (see Targets).
    * - fault_campaign (the 50-upset sample of suite fault_small, and the
        upset runs of ``make coverage``)
-     - The sample now also draws from library flops inside the array,
-       accumulator and feeder, among them the accumulator's lane stash FIFOs,
-       which carry no protection. With seed 2026 an upset of a stash write
-       pointer leaves a later job waiting for ever, and an upset column field
-       can fold a value into the wrong column with the row sum unchanged (see
-       Weaknesses).
+     - Listed until a complete CI run shows it passing on the protected lane
+       stash. Before that protection, seed 2026 left a job waiting for ever
+       after an upset of a stash write pointer. With the protection, the
+       50-upset and 600-upset small runs of seed 2026 had no miss
+       (``dv/fault/campaign.sh -b small -n 600 -s 2026``), on the tree
+       before a waiting preload read was made to hold its row and line.
    * - coverage (``make coverage``)
      - 4 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps (reached only by
@@ -68,23 +68,19 @@ Targets not met or not measured
        cells and the accumulator and post lanes meet the clock, and the
        accumulator and post were not timed whole.
    * - 99 % of single-bit upsets detected or corrected
-     - Not met, and the server campaign has not run to its end. It was
-       stopped at the time limit after 1,179 of its 2,000 upsets (``make
-       campaign``, that is ``dv/fault/campaign.sh -b server -n 2000 -j 2``,
-       upsets 0 to 629 and 1,000 to 1,548, on the RTL with the voted
-       accumulator registers but without the voted response tracker): 993
-       without effect, 166 corrected, 18 detected, 2 hangs and no wrong
-       result, so 98.92 % of the 186 upsets with an effect were detected or
-       corrected. The binary predates the fix that lets the campaign's model
-       check accept a retry, so the 166 corrected upsets were logged as
-       wrong results and were counted from their logs (status OK, no wrong
-       byte, the checksum and retry counters raised, and that check's error
-       the only one). Both hangs are upsets of a lane stash FIFO pointer
-       (``g_lane[29].u_lane.u_stash.read_ptr_r`` bit 1 and
-       ``g_lane[49].u_lane.u_stash.write_ptr_r`` bit 3), both on a block that
-       had taken earlier upsets without effect since its last reset. The
-       campaign resets the block only after an upset with an effect, and it
-       names the first upset since that reset beside every effect.
+     - Measured only in part, after two attempts. The second server campaign
+       (``make campaign``, that is ``dv/fault/campaign.sh -b server -n 2000
+       -j 2``) was stopped after 1,681 of its 2,000 upsets (upsets 0 to 837
+       and 1,000 to 1,842), on the RTL with the protected lane stash and
+       preload counters and with the drain-tree registers in the sample.
+       1,444 had no effect, 204 were corrected and 33 detected, with no
+       wrong result and no hang. So 100.00 % of the 237 upsets with an effect
+       were detected or corrected, which is 14.10 % of all upsets, and no
+       upset was missed. Upsets 838 to 999 and 1,843 to 1,999 have not run.
+       The first attempt (1,179 upsets, before the stash was protected)
+       reached 98.92 % with two hangs in the lane stash pointers. You can
+       summarize a stopped or running campaign with ``dv/fault/campaign.sh
+       -S`` on its folder.
    * - Products a cycle in each format and orientation
      - One more K step, orientations An Bn, At Bn, An Bt and At Bt. Server
        build, K 256 (``make perf``): INT8 1,389, 721, 2,283 and 1,390
@@ -158,8 +154,11 @@ Weaknesses found by review, probes and unit tests
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
        stash adds two majority gates (read pointer, then the entry's slot)
-       before the pop decision. The accumulator has not been synthesized
-       since.
+       before the pop decision. The server accumulator lane alone, with the
+       protected stash, misses the clock by 208.6 ps, all in the converter's
+       leading-zero count and normalizing shift, and its stash paths meet the
+       clock with 575.4 ps to spare (``make sta BUILD=server
+       UNITS=abx_acc_lane``). The accumulator as a whole has not been timed.
    * - Feeder registers still without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE

@@ -79,8 +79,8 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | -7 cycles: one job spans 14,394 cycles and two jobs 22,579, so the second job adds 8,185 cycles for its 8,192 cycles of passes. With two accumulator slots, before the third, the gap was 1,839 cycles. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
-| Upset campaign, small build, voted accumulator registers | 300 upsets in INT8 and INT4 jobs (seed 7): 251 without effect, 48 corrected, 1 detected, none missed, so every upset with an effect was detected or corrected. Before the accumulator's registers were voted, a partial run of 1,142 upsets (seed 2026) left 2 wrong results and 1 hang there (98.6 %). The directed upset tests of `dv/tests/fault_small.list` pass. | `dv/fault/campaign.sh -b small -n 300 -s 7`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
-| Upset campaign, server build | Stopped after 1,179 of 2,000 upsets in INT8 and INT4 jobs: 993 without effect, 166 corrected, 18 detected, 2 hangs (lane stash FIFO pointers), no wrong result; 98.92 % of the 186 upsets with an effect detected or corrected, target 99 %. The upset tests of `dv/tests/fault_server.list` pass on the server build. | `make campaign` (stopped); `make long` (suite fault_server) |
+| Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
+| Upset campaign, server build | Stopped after 1,681 of 2,000 upsets (0 to 837 and 1,000 to 1,842) in INT8 and INT4 jobs: 1,444 without effect, 204 corrected, 33 detected, no wrong result and no hang. 100.00 % of the 237 upsets with an effect were detected or corrected (14.10 % of all upsets), target 99 %. | `make campaign` (stopped) |
 | Products a cycle for one more K step, orientations An Bn / At Bn / An Bt / At Bt | Server, K 256, two accumulator slots: INT8 1,389 / 721 / 2,283 / 1,390 against 2,048, E4M3 1,545 / 772 / 2,958 / 1,531 against 2,048, MXFP4 1,218 / 743 / 3,125 / 1,170 against 4,096. Edge, K 128, three slots: INT8 308 / 170 / 499 / 316 against 512, INT4 370 / 220 / 1,796 / 379 against 1,024. Figures above the peak show that a span difference is not array time alone. | `make perf` (top_rate_int8, top_rate_e4m3, top_rate_mxfp4); `make test` (top_rate_int8, top_rate_int4 in suite top_edge) |
 | Feeder rate, small build, all four orientations where listed | INT8 one K a cycle, E4M3 one K a cycle, INT4 one K pair a cycle in every orientation, MXFP4 one K pair every other cycle | `dv/unit/feed/run.sh` |
 | Array busy cycles on a 512 x 512 x 1024 INT8 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | 131,072 of 136,217 cycles (96.2 %) | `dv/unit/seq/run.sh` (perf_gemm) |
