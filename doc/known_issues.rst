@@ -109,8 +109,12 @@ Targets not met or not measured
        coverage reuses its build). The best complete CI run took 3,652 s and
        the last one 4,152 s. The long poles are the server testbench's build
        and runs, coverage (3,031 s in a rehearsal on the development machine)
-       and the mutant rows, of which the accumulator rows build for about 20
-       minutes each on a loaded machine. Long seeds, the index wraps, the
+       and the mutant rows. A mutant row now reuses the unmutated build
+       through the compiler cache (an accumulator row rebuilds in 20 to 30 s
+       instead of about 210 s). The server elaboration needs more than 10 GB
+       and waits for free memory. In a rehearsal on a shared, loaded machine
+       the server testbench took 4,577 s to build and the mutant target
+       4,485 s, and the whole run was not timed. Long seeds, the index wraps, the
        utilization jobs and the server upset tests already run outside CI
        (``make long``, ``make perf``).
 
