@@ -20,21 +20,11 @@ Failing tests
        fourth (A not transposed, B transposed) comes out above the peak in
        some runs, which the test now counts as a failure because such a span
        difference is not array time (see Targets).
-   * - fault_campaign (the 50-upset sample of suite fault_small, and the
-       upset runs of ``make coverage``)
-     - Listed until a complete CI run shows it passing on the protected lane
-       stash. Before that protection, seed 2026 left a job waiting for ever
-       after an upset of a stash write pointer. With the protection, the
-       50-upset and 600-upset small runs of seed 2026 had no miss
-       (``dv/fault/campaign.sh -b small -n 600 -s 2026``), on the tree
-       before a waiting preload read was made to hold its row and line.
    * - coverage (``make coverage``)
-     - 4 of the 115 cover points of the test plan are not hit by the
-       small-build tests: the avail.idx and used.idx wraps (reached only by
-       ``make long``), and 64 reads and 32 writes outstanding
-       (top_port_limits peaks at 57 reads and 16 writes). CHECKSUM detail 2
-       was hit in the last run, but no test aims at it: tile-buffer upsets in
-       the tried tests never reached the writeback window.
+     - 2 of the 115 cover points of the test plan are not hit by the
+       small-build tests: the avail.idx and used.idx wraps, which only
+       ``make long`` reaches. Lines and branches are above 90 % in every unit
+       (``make coverage``, run on the tree of the last CI rehearsal).
 
 Targets not met or not measured
 -------------------------------

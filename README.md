@@ -89,7 +89,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Scratchpad, pass access pattern with all ports active | 4.9 to 5.1 lines a cycle, worst wait 23 cycles against a bound of 25 | `dv/unit/spad/run.sh` |
 | Synthesis, server build, ASAP7 | 7,664,728 cells, 1,147,436 flops, 1,585 RAM macros, 1,654,691 um2 in 71 minutes of Yosys (summed over the parts); every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: cmpl, csr, ras, ring, seq and wdma meet, rdma misses by 294.4 ps from its abort input only (+51.8 ps register to register), and the accumulator lane alone misses by 208.6 ps. Table below. | `make synth BUILD=server`, `make sta BUILD=server UNITS=...` |
 | Synthesis, edge build, ASAP7 | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
-| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.2 % (924 of 931 points), branches 98.7 % (1,758 of 1,782), 111 of 115 cover points hit, excluded points listed with reasons | `make coverage` |
+| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.3 % (932 of 939 points), branches 98.6 % (1,773 of 1,798), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
 | Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list have run and passed on it, and 29 of the 30 tests of the server long list have also passed on it, on the RTL before the protected accumulator stash. top_port_limits (about 2.5 million cycles) has no verdict there. | `make test` (suites top_small, top_edge, top_server); `make long` (server_long) |
