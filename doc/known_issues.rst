@@ -199,6 +199,14 @@ Weaknesses found by review, probes and unit tests
        leave an empty log without its progress lines. Two runs of the script
        cannot share a build folder, because each deletes the folder's logs
        when it starts.
+   * - Accumulator unit testbench on the server configuration
+     - The accumulator testbench builds without C++ optimization, because gcc
+       takes over an hour to optimize its test program. Its server
+       configuration then ran for more than 13 minutes alone in the last CI
+       rehearsal without finishing, past the 1,200 s guard of its script, so
+       it runs in ``make long`` (suite acc_server, with a four-hour guard)
+       and CI runs the small and edge configurations. It has not been run to
+       its end since the lane stash was protected.
    * - Unit test scripts
      - The scripts of the accumulator, post, ring, feeder, array and ras unit
        testbenches still carry their own build and run steps instead of the

@@ -63,8 +63,12 @@ for config in ${CONFIGS:-small edge server}; do
   fi
 
   echo "Running tb_acc ($config), seed $seed"
+  # Give the server configuration a guard of hours, because without C++ optimization its
+  # run lasts far longer than the others; it runs in make long
+  limit=1200
+  [ "$config" = server ] && limit=14400
   # shellcheck disable=SC2086
-  timeout 1200 "$dir/obj/sim" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 ${ABX_UNIT_PLUSARGS:-} \
+  timeout "$limit" "$dir/obj/sim" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 ${ABX_UNIT_PLUSARGS:-} \
       ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/acc_$config.dat"} > "$dir/run.log" 2>&1
   status=$?
   sed "s/^\(PASS\|FAIL\) /\1 $config /" "$dir/run.log" | grep -v '^ERROR' | head -n 200

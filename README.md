@@ -57,7 +57,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the server, edge and small builds (waivers with reasons in `rtl/lint/abx.vlt`) | yes |
 | `make elab` | Yosys `read_slang` on each build, failing on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`). The MAC cell and the post lane are checked once on their own and stand as blackboxes in the whole design. | yes |
 | `make test` | the `test` group of `dv/suites.list`: the C reference model with its NumPy and ml-dtypes checks, the unit testbenches, the top-level lists of the small, edge and server builds, and a 50-upset sample of the upset campaign on the small build; it ends with `N passed, N failed` | yes |
-| `make long` | long seeds, the 65,600-job used.idx wrap, the avail.idx wrap, the full-size MXFP4 super-tile and the small-build tests on the server build (`dv/tests/small_long.list`, `dv/tests/server_long.list`), and the upset tests with four campaign upsets on the server build (`dv/tests/fault_server.list`) | no |
+| `make long` | long seeds, the 65,600-job used.idx wrap, the avail.idx wrap, the full-size MXFP4 super-tile and the small-build tests on the server build (`dv/tests/small_long.list`, `dv/tests/server_long.list`), and the upset tests with four campaign upsets on the server build (`dv/tests/fault_server.list`), and the server configuration of the accumulator unit testbench | no |
 | `make perf` | the performance targets on the server build (`dv/tests/server_perf.list`) | no |
 | `make campaign` | the register upset campaign on the server build (`dv/fault/campaign.sh`, 2,000 upsets by default) | no |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points (`dv/cov/`), from the small-build top-level list, the upset tests and the unit testbenches; fails below 90 % or on a missed cover point | yes |
