@@ -477,8 +477,29 @@ Global registers (page 0)
      - RC
      - 0
      - Codewords found uncorrectable by scrub reads
+   * - 0x070
+     - ARRAY_BUSY_LO
+     - RO
+     - 0
+     - Array busy cycles, bits 31:0. A read also copies bits 63:32 into
+       ARRAY_BUSY_HI.
+   * - 0x074
+     - ARRAY_BUSY_HI
+     - RO
+     - 0
+     - Array busy cycles, bits 63:32, as copied by the last read of
+       ARRAY_BUSY_LO
 
-The counters are 32 bits and saturate at 0xFFFF_FFFF.
+The counters at 0x030 to 0x06C are 32 bits and saturate at 0xFFFF_FFFF.
+
+ARRAY_BUSY counts the cycles in which the feeder presents a pass to the array.
+A pass counts from the cycle of its first K issue to the cycle of its last,
+both included, with every bubble between them, so a late line inside a pass
+shows as a lower rate. Cycles between passes are not counted. The count is 64
+bits from block reset and is never cleared. You read it as ARRAY_BUSY_LO
+first, then ARRAY_BUSY_HI, and the two words then belong to the same count.
+The products a busy cycle of a job is its M x N x K over the increase of the
+count across the job, when no other job runs.
 
 Queue registers (page q + 1)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

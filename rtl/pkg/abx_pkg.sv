@@ -272,14 +272,16 @@ package abx_pkg;
 
   // Scratchpad requester ports, in priority order
   typedef enum logic [2:0] {
-    SP_FEED_A = 3'd0,
-    SP_FEED_B = 3'd1,
-    SP_ACC    = 3'd2,
-    SP_POST   = 3'd3,
-    SP_WDMA   = 3'd4,
-    SP_RDMA   = 3'd5
+    SP_FEED_A  = 3'd0,
+    SP_FEED_B  = 3'd1,
+    SP_FEED_MX = 3'd2,
+    SP_ACC     = 3'd3,
+    SP_ACC_PRE = 3'd4,
+    SP_POST    = 3'd5,
+    SP_WDMA    = 3'd6,
+    SP_RDMA    = 3'd7
   } sp_port_e;
-  localparam int unsigned SP_PORTS = 6;
+  localparam int unsigned SP_PORTS = 8;
 
   typedef struct packed {
     logic                   we;

@@ -221,11 +221,12 @@ module abx_top
   logic                             cwr_valid;
   cw_rsp_t                          cwr;
 
-  // Scratchpad ports. The read engine only writes, so its response is unused.
+  // Scratchpad ports. The read engine only writes, so its response is unused, and
+  // the idle ports leave their ready and response open.
   logic      [SP_PORTS-1:0]         sp_req_valid;
-  logic      [SP_PORTS-1:0]         sp_req_ready;
   sp_req_t   [SP_PORTS-1:0]         sp_req;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic      [SP_PORTS-1:0]         sp_req_ready;
   logic      [SP_PORTS-1:0]         sp_rsp_valid;
   sp_rsp_t   [SP_PORTS-1:0]         sp_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -552,6 +553,12 @@ module abx_top
     .o_stray            (wdma_stray),
     .o_stray_id         (wdma_stray_id)
   );
+
+  // Idle scratchpad ports of the feeder's scale reads and the accumulator's preload
+  assign sp_req_valid[SP_FEED_MX] = 1'b0;
+  assign sp_req[SP_FEED_MX]       = '0;
+  assign sp_req_valid[SP_ACC_PRE] = 1'b0;
+  assign sp_req[SP_ACC_PRE]       = '0;
 
   // Scratchpad
   abx_spad u_spad (
