@@ -47,10 +47,12 @@ long:
 perf:
 	@dv/regress.sh -g perf $(BUILD_DIR)/perf
 
-# Line, branch and cover-point coverage of the RTL on the small build
+# Line, branch and cover-point coverage of the RTL on the small build.
+# COVERAGE_ARGS="-u DIR" reads the top-level tests that suite top_small of make
+# test ran into DIR instead of running them again.
 .PHONY: coverage
 coverage:
-	@dv/cov/run.sh -j $(or $(COVERAGE_JOBS),2) $(BUILD_DIR)/coverage
+	@dv/cov/run.sh -j $(or $(COVERAGE_JOBS),2) $(COVERAGE_ARGS) $(BUILD_DIR)/coverage
 
 # MUTANT_ROWS picks rows of the table; every row's line is checked either way
 mutants:

@@ -7,7 +7,7 @@ usage() {
   cat <<'USAGE'
 usage: dv/run_tests.sh [options] BUILD
 
-BUILD is small, server or edge.
+BUILD is small, wide, server or edge.
 
   -f FILE   RTL file list (default rtl/abx_BUILD.f)
   -o DIR    build folder (default build/tb/BUILD)
@@ -67,6 +67,7 @@ build=$1
 
 case $build in
   small) defines=(+define+ABX_BUILD_SMALL) ;;
+  wide) defines=(+define+ABX_BUILD_WIDE) ;;
   server) defines=() ;;
   edge) defines=(+define+ABX_BUILD_EDGE) ;;
   *) echo "unknown build $build"; exit 2 ;;
@@ -214,8 +215,9 @@ run_one() {
   local log="$outdir/logs/$tag.log" verdict="$outdir/logs/$tag.verdict"
   local start status line reason
   start=$(date +%s)
+  # Buffer the output by line, so that a stopped test keeps its progress lines
   # shellcheck disable=SC2086
-  timeout "$limit" "$binary" +TEST="$name" $plusargs \
+  timeout "$limit" stdbuf -oL -eL "$binary" +TEST="$name" $plusargs \
     ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/$tag.dat"} > "$log" 2>&1
   status=$?
   line=$(grep -m 1 -E "^TEST $name (PASS|FAIL)" "$log")

@@ -5,11 +5,18 @@ set -u
 
 usage() {
   cat <<'USAGE'
-usage: dv/cov/run.sh [-j N] [-n] [-r] [OUT_DIR]
+usage: dv/cov/run.sh [-j N] [-n] [-r] [-t] [-u DIR [-w FILE]] [OUT_DIR]
 
-  -j N   simulations and compile jobs at a time (default 2)
-  -n     reuse the top-level testbench already built in OUT_DIR/top
-  -r     report only, from the data already in OUT_DIR
+  -j N     simulations and compile jobs at a time (default 2)
+  -n       reuse the top-level testbench already built in OUT_DIR/top
+  -r       report only, from the data already in OUT_DIR
+  -t       run only the top-level tests into OUT_DIR and print their results
+  -u DIR   take the top-level tests' data from DIR, a folder that -t filled
+  -w FILE  with -u, wait for FILE before reading DIR (at most ABX_COV_WAIT s)
+
+The top-level tests are the small list and the upset tests with 50 campaign
+upsets, on one fault-injection testbench with the cover properties and coverage
+instrumentation, so that make test and make coverage share one build and run.
 USAGE
 }
 
@@ -17,12 +24,18 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 jobs=2
 report_only=0
+top_only=0
+top_dir=""
+wait_file=""
 reuse=()
-while getopts "j:nrh" opt; do
+while getopts "j:nrtu:w:h" opt; do
   case $opt in
     j) jobs=$OPTARG ;;
     n) reuse=(-r) ;;
     r) report_only=1 ;;
+    t) top_only=1 ;;
+    u) top_dir=$OPTARG ;;
+    w) wait_file=$OPTARG ;;
     h) usage; exit 0 ;;
     *) usage; exit 2 ;;
   esac
@@ -36,6 +49,25 @@ units=(lib seq rdma wdma spad acc post ring feed array csr ras)
 start=$SECONDS
 failures=()
 
+# Run the top-level tests with coverage into one folder: the small list and the upset
+# tests on the fault-injection testbench, which also carries the cover properties
+run_top() {
+  local dir=$1
+  rm -rf "$dir/data"
+  mkdir -p "$dir/data"
+  cat dv/tests/small.list dv/tests/fault_small.list > "$dir/top.list"
+  ABX_COV_DIR=$dir/data ABX_JOBS=$jobs \
+    ABX_VFLAGS="${ABX_VFLAGS:-} --coverage-line --coverage-user" \
+    ABX_FAULT_FLAGS="$root/dv/tb/abx_tb_cover.sv" \
+    dv/fault/campaign.sh "${reuse[@]}" -b small -n 50 -j "$jobs" -T 1800 -a "$dir/top.list" "$dir"
+}
+
+# Run only the top-level tests, for the suite of make test
+if [ $top_only -eq 1 ]; then
+  run_top "$out"
+  exit $?
+fi
+
 # Stop when a tool is missing, because a check that cannot run fails
 for tool in verilator verilator_coverage python3; do
   if ! command -v "$tool" > /dev/null; then
@@ -47,20 +79,16 @@ done
 if [ $report_only -eq 0 ]; then
   rm -rf "$data"
   mkdir -p "$data"
+  if [ -z "$top_dir" ]; then
+    echo "coverage: top-level tests, small build"
+    run_top "$out/top" > "$out/top.log" 2>&1
+    status=$?
+    grep -E '^\[ *[0-9]+/[0-9]+\]|^known failures|passed, .* failed$|^built in' "$out/top.log" |
+      grep -v ' PASS ' | sed 's/^/  /'
+    [ $status -eq 0 ] || failures+=("top-level tests failed, see $out/top.log")
+  fi
   export ABX_COV_DIR=$data ABX_JOBS=$jobs BUILDS=small CONFIGS=small
   export ABX_VFLAGS="${ABX_VFLAGS:-} --coverage-line --coverage-user"
-
-  # Run the small top-level list and the upset tests on the fault-injection testbench,
-  # which also carries the cover properties
-  echo "coverage: top-level tests, small build"
-  cat dv/tests/small.list dv/tests/fault_small.list > "$out/top.list"
-  ABX_FAULT_FLAGS="$root/dv/tb/abx_tb_cover.sv" \
-    dv/fault/campaign.sh "${reuse[@]}" -b small -n 50 -j "$jobs" -T 1800 -a "$out/top.list" \
-    "$out/top" > "$out/top.log" 2>&1
-  status=$?
-  grep -E '^\[ *[0-9]+/[0-9]+\]|^known failures|passed, .* failed$|^built in' "$out/top.log" |
-    grep -v ' PASS ' | sed 's/^/  /'
-  [ $status -eq 0 ] || failures+=("top-level tests failed, see $out/top.log")
 
   # Run the unit testbenches one at a time, each compiling with its own jobs. Their
   # runs are short, so unoptimized C++ saves more build time than it costs.
@@ -76,26 +104,54 @@ if [ $report_only -eq 0 ]; then
   echo "coverage: simulations took $((SECONDS - start)) s"
 fi
 
+# Take the top-level tests' data from the folder that make test filled, once they end
+top=$out/top
+if [ -n "$top_dir" ]; then
+  if [ -n "$wait_file" ]; then
+    echo "coverage: waiting for $wait_file"
+    waited=0
+    while [ ! -e "$wait_file" ] && [ "$waited" -lt "${ABX_COV_WAIT:-7200}" ]; do
+      sleep 10
+      waited=$((waited + 10))
+    done
+    [ -e "$wait_file" ] || failures+=("$wait_file did not appear within $waited s")
+    echo "coverage: waited $waited s for the top-level tests"
+  fi
+  top=$(cd "$top_dir" 2> /dev/null && pwd) || {
+    echo "coverage: FAIL no top-level test folder $top_dir"
+    exit 1
+  }
+  echo "coverage: top-level tests from $top_dir"
+  grep -E '^\[ *[0-9]+/[0-9]+\]|^known failures|passed, .* failed$|^built in' "$top/run.log" 2> /dev/null |
+    grep -v ' PASS ' | sed 's/^/  /'
+  result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$top/run.log" 2> /dev/null | tail -n 1)
+  case $result in
+    *", 0 failed") ;;
+    *) failures+=("top-level tests failed or gave no result, see $top/run.log") ;;
+  esac
+fi
+top_data=$top/data
+
 # Expect data from every top-level test that ran, except known failures that stopped
 while read -r log; do
   tag=$(basename "$log" .log)
   name=${tag#*_}
-  if [ ! -s "$data/$tag.dat" ]; then
+  if [ ! -s "$top_data/$tag.dat" ]; then
     if grep -q "^$name " dv/tests/known_failures.list; then
       echo "coverage: no data from known failure $name"
     else
       failures+=("no coverage data from top-level test $tag")
     fi
   fi
-done < <(ls "$out"/top/logs/*.log 2> /dev/null)
-[ -n "$(ls "$out"/top/logs/*.log 2> /dev/null)" ] || failures+=("no top-level test ran")
+done < <(ls "$top"/logs/*.log 2> /dev/null)
+[ -n "$(ls "$top"/logs/*.log 2> /dev/null)" ] || failures+=("no top-level test ran")
 for unit in "${units[@]}"; do
   ls "$data/${unit}_"*.dat > /dev/null 2>&1 || failures+=("no coverage data from unit $unit")
 done
 
 # Merge the data and annotate the sources
-echo "coverage: merging $(ls "$data" | wc -l) data files"
-if ! verilator_coverage --write "$out/merged.dat" "$data"/*.dat > "$out/merge.log" 2>&1; then
+echo "coverage: merging $(ls "$data" "$top_data" | grep -c '\.dat$') data files"
+if ! verilator_coverage --write "$out/merged.dat" "$data"/*.dat "$top_data"/*.dat > "$out/merge.log" 2>&1; then
   cat "$out/merge.log"
   echo "coverage: FAIL merge failed"
   exit 1

@@ -29,6 +29,22 @@ package abx_cfg_pkg;
   localparam int unsigned NUM_QUEUES = 4;
   localparam bit FP_ENABLE = 1'b1;
   localparam int unsigned POST_LANES = 4;
+`elsif ABX_BUILD_WIDE
+  // Reduced simulation build with the server's port, queues, formats and row width.
+  // The model knows it by the server's ID, because it shares every size that the
+  // model reads.
+  localparam string BUILD_NAME = "wide";
+  localparam int unsigned BUILD_ID = 0;
+  localparam int unsigned ARRAY_ROWS = 8;
+  localparam int unsigned ARRAY_COLS = 32;
+  localparam int unsigned SUPER_M = 64;
+  localparam int unsigned SUPER_N = 256;
+  localparam int unsigned K_STEP = 128;
+  localparam int unsigned SPAD_BYTES = 256 * 1024;
+  localparam int unsigned AXI_DATA_W = 512;
+  localparam int unsigned NUM_QUEUES = 8;
+  localparam bit FP_ENABLE = 1'b1;
+  localparam int unsigned POST_LANES = 16;
 `else
   localparam string BUILD_NAME = "server";
   localparam int unsigned BUILD_ID = 0;

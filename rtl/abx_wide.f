@@ -1,0 +1,2 @@
++define+ABX_BUILD_WIDE
+-f rtl/abx_common.f
