@@ -41,7 +41,17 @@ run_suite() {
   local start=$SECONDS
   bash -c "$cmd" > "$out/$name.log" 2>&1
   echo $? > "$out/$name.rc"
-  echo "suite $name: finished in $((SECONDS - start)) s"
+  times > "$out/$name.times"
+  echo "suite $name: finished in $((SECONDS - start)) s, $(cpu_seconds "$out/$name.times") s of CPU"
+}
+
+# CPU seconds, user and system, of the finished children of a shell, from the
+# output of its times builtin
+cpu_seconds() {
+  awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d", total }' "$1"
 }
 
 # Start the suites a few at a time

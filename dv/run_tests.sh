@@ -201,7 +201,12 @@ if [ $skip_build -eq 0 ]; then
     grep -m 10 -E '%Error' "$outdir/build.log"
     fail_all "testbench build failed, see $outdir/build.log"
   fi
-  echo "built in $(( $(date +%s) - start )) s"
+  # Count the CPU time of the build, which is nearly all that this shell has waited for
+  times > "$outdir/build.times"
+  echo "built in $(( $(date +%s) - start )) s, $(awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d", total }' "$outdir/build.times") s of CPU"
 fi
 if [ ! -x "$binary" ]; then
   fail_all "no testbench binary at $binary"
