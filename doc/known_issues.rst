@@ -94,19 +94,20 @@ Targets not met or not measured
        (``dv/unit/wdma/run.sh``, store_throughput). Rows with a pitch larger
        than the row length still take one burst each, and joins stop between
        row blocks and between descriptors.
-   * - CI within ten minutes
-     - Missed after two attempts (the six targets run side by side, and
-       coverage reuses its build). The best complete CI run took 3,652 s and
-       the last one 4,152 s. The long poles are the server testbench's build
-       and runs, coverage (3,031 s in a rehearsal on the development machine)
-       and the mutant rows. A mutant row now reuses the unmutated build
-       through the compiler cache (an accumulator row rebuilds in 20 to 30 s
-       instead of about 210 s). The server elaboration needs more than 10 GB
-       and waits for free memory. In a rehearsal on a shared, loaded machine
-       the server testbench took 4,577 s to build and the mutant target
-       4,485 s, and the whole run was not timed. Long seeds, the index wraps, the
-       utilization jobs and the server upset tests already run outside CI
-       (``make long``, ``make perf``).
+   * - CI within half an hour
+     - Not shown. The last complete CI run took 3,410 s on eight cores, with
+       the server list on the server build, whose testbench took more than 30
+       minutes to compile. That list now runs in CI on the wide build (the
+       server's port, queues, formats and row width on 8 rows) and on the
+       server build only in ``make long``, and suite top_small of ``make
+       test`` and ``make coverage`` share one instrumented small build and
+       run. The whole of ``.ci/run`` has not been timed on a clean clone
+       since then: a run started on a clean clone was stopped when the shared
+       machine ran out of memory, and the builds were then measured one at a
+       time with two jobs on a machine loaded by other builds (see the CI
+       table in README). Whether CI fits 100 minutes on two cores is not
+       measured. The server elaboration needs more than 10 GB and waits for
+       free memory.
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------

@@ -50,24 +50,40 @@ The test command, which CI runs through `.ci/run`, is:
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` starts the six targets side by side and adds their results into one `N passed, N failed` line. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory side by side. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes (mutant rows m22, m35 and m09 one at a time: 459 s with an empty cache, 235 s with a full one, `dv/mutants/run.sh -j 1 -i m22 -i m35 -i m09`).
+`.ci/run` starts the six targets side by side and adds their results into one `N passed, N failed` line, and it prints the wall time and CPU time of each target. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory side by side. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes (mutant rows m22, m35 and m09 one at a time: 459 s with an empty cache, 235 s with a full one, `dv/mutants/run.sh -j 1 -i m22 -i m35 -i m09`).
+
+CI runs three builds at the top level:
+
+- small: the small list and the upset tests with a 50-upset campaign sample (`dv/tests/small.list`, `dv/tests/fault_small.list`), on the fault-injection testbench with the cover properties and coverage instrumentation (suite top_small, `dv/cov/run.sh -t`). `make coverage` in CI reads the data of that run instead of building and running the list again, so one build serves both targets.
+- wide: the server list (`dv/tests/server.list`) on a reduced build with the server build's 512-bit port, eight queues, all four formats and 32 columns, on 8 rows (`rtl/abx_wide.f`, suite top_wide). A 16-cycle MXFP4 block fills a half row's drain tree exactly as it does on the server build.
+- edge: the edge list (`dv/tests/edge.list`, suite top_edge).
+
+The server list on the server build (suite top_server, all 41 tests of `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench took more than 30 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the RTL before the protected accumulator stash, where all 41 tests passed.
+
+The table gives the compile and run time of each top-level build of CI as measured so far. The figures were taken one build at a time with two compile jobs and two simulations, on a machine shared with other builds (load average about 30 on eight cores), so the wall times are several times what an idle machine gives, and the CPU time is the better guide. The whole of `.ci/run` has not been timed on a clean clone since these changes. The last complete CI run before them took 3,410 s on eight cores.
+
+| CI build | suite | compile | run | measured by |
+|---|---|---|---|---|
+| small, fault-injection testbench with coverage | top_small | not yet measured | not yet measured | `dv/cov/run.sh -t -j 2` |
+| wide | top_wide | not yet measured | not yet measured | `ABX_JOBS=2 dv/run_tests.sh -p 2 -l dv/tests/server.list wide` |
+| edge | top_edge | not yet measured | not yet measured | `ABX_JOBS=2 dv/run_tests.sh -p 2 edge` |
 
 | target | what it runs | in CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the server, edge and small builds (waivers with reasons in `rtl/lint/abx.vlt`) | yes |
 | `make elab` | Yosys `read_slang` on each build, failing on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`). The MAC cell and the post lane are checked once on their own and stand as blackboxes in the whole design. | yes |
-| `make test` | the `test` group of `dv/suites.list`: the C reference model with its NumPy and ml-dtypes checks, the unit testbenches, the top-level lists of the small, edge and server builds, and a 50-upset sample of the upset campaign on the small build; it ends with `N passed, N failed` | yes |
-| `make long` | long seeds, the 65,600-job used.idx wrap, the avail.idx wrap, the full-size MXFP4 super-tile and the small-build tests on the server build (`dv/tests/small_long.list`, `dv/tests/server_long.list`), and the upset tests with four campaign upsets on the server build (`dv/tests/fault_server.list`), and the server configuration of the accumulator unit testbench | no |
+| `make test` | the `test` group of `dv/suites.list`: the C reference model with its NumPy and ml-dtypes checks, the unit testbenches, and the top-level lists of the small build (with the upset tests and a 50-upset campaign sample), the wide build and the edge build; it ends with `N passed, N failed` | yes |
+| `make long` | the server list on the server build (suite top_server), long seeds, the 65,600-job used.idx wrap, the avail.idx wrap, the full-size MXFP4 super-tile and the small-build tests on the server build (`dv/tests/small_long.list`, `dv/tests/server_long.list`), and the upset tests with four campaign upsets on the server build (`dv/tests/fault_server.list`), and the server configuration of the accumulator unit testbench | no |
 | `make perf` | the performance targets on the server build (`dv/tests/server_perf.list`) | no |
 | `make campaign` | the register upset campaign on the server build (`dv/fault/campaign.sh`, 2,000 upsets by default) | no |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points (`dv/cov/`), from the small-build top-level list, the upset tests and the unit testbenches; fails below 90 % or on a missed cover point | yes |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points (`dv/cov/`), from the small-build top-level list, the upset tests and the unit testbenches; fails below 90 % or on a missed cover point. With `COVERAGE_ARGS="-u build/test/top_small"` it reads the top-level data that suite top_small of `make test` left. | yes |
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the test named in its row | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` and a Verilator run of each harness with its concurrent assertions | yes |
 | `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept and every adder built as a Kogge-Stone prefix tree, one run for the shared modules, one for each unit and one for the top, reusing parts whose sources have not changed; then `make sta`; also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
 | `make sta BUILD=server\|edge [UNITS=...]` | timing of an existing netlist at the slow corner: each unit is buffered by OpenROAD's `repair_design` and timed on its own with the port delays of the constraints at its boundary, the MAC and check cells alone with the array timed on their timing models, the accumulator lane, post lane, feeder port and scratchpad response block alone, then the buffered units are timed together with OpenSTA (`sta`); each unit's worst path between its own flops and RAM macros is reported beside its worst path | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, ccache (CI installs it), Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default, because it ran the server testbench about five times slower than the flat build.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, ccache (CI installs it), Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. `dv/run_tests.sh` runs each test with its output buffered by line (`stdbuf -oL`), so a test stopped at its time limit keeps its progress lines. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default, because it ran the server testbench about five times slower than the flat build.
 
 ## Measured results
 
@@ -92,7 +108,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.3 % (932 of 939 points), branches 98.6 % (1,773 of 1,798), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
-| Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list have run and passed on it, and 29 of the 30 tests of the server long list have also passed on it, on the RTL before the protected accumulator stash. top_port_limits (about 2.5 million cycles) has no verdict there. | `make test` (suites top_small, top_edge, top_server); `make long` (server_long) |
+| Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list have run and passed on it, and 29 of the 30 tests of the server long list have also passed on it, on the RTL before the protected accumulator stash. top_port_limits (about 2.5 million cycles) has no verdict there. | `make test` (suites top_small, top_edge); `make long` (suites top_server, server_long) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
