@@ -105,8 +105,10 @@ Targets not met or not measured
        since then: a run started on a clean clone was stopped when the shared
        machine ran out of memory, and the builds were then measured one at a
        time with two jobs on a machine loaded by other builds (see the CI
-       table in README). Whether CI fits 100 minutes on two cores is not
-       measured. The server elaboration needs more than 10 GB and waits for
+       table in README). The wide build passed all 41 tests of the server
+       list, in 142 s of simulation CPU time. The instrumented small build,
+       the edge build, the unit testbenches and the other targets were not
+       timed, and whether CI fits 100 minutes on two cores is not measured. The server elaboration needs more than 10 GB and waits for
        free memory.
 
 Weaknesses found by review, probes and unit tests

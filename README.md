@@ -60,12 +60,12 @@ CI runs three builds at the top level:
 
 The server list on the server build (suite top_server, all 41 tests of `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench took more than 30 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the RTL before the protected accumulator stash, where all 41 tests passed.
 
-The table gives the compile and run time of each top-level build of CI as measured so far. The figures were taken one build at a time with two compile jobs and two simulations, on a machine shared with other builds (load average about 30 on eight cores), so the wall times are several times what an idle machine gives, and the CPU time is the better guide. The whole of `.ci/run` has not been timed on a clean clone since these changes. The last complete CI run before them took 3,410 s on eight cores.
+The table gives the compile and run time of each top-level build of CI as measured so far. The figures were taken one build at a time with two compile jobs and two simulations, on a machine shared with other builds (load average about 30 on eight cores), so the wall times are several times what an idle machine gives, and the CPU time is the better guide. The whole of `.ci/run` has not been timed on a clean clone since these changes. The last complete CI run before them took 3,410 s on eight cores. For comparison, the server testbench took more than 30 minutes to compile, and its csr_reset_values test alone ran 231 s.
 
 | CI build | suite | compile | run | measured by |
 |---|---|---|---|---|
 | small, fault-injection testbench with coverage | top_small | not yet measured | not yet measured | `dv/cov/run.sh -t -j 2` |
-| wide | top_wide | not yet measured | not yet measured | `ABX_JOBS=2 dv/run_tests.sh -p 2 -l dv/tests/server.list wide` |
+| wide | top_wide | 4,158 s wall, 1,393 s CPU | 41 of 41 pass in 103 s wall, 142 s CPU | `ABX_JOBS=2 dv/run_tests.sh -p 2 -l dv/tests/server.list wide` |
 | edge | top_edge | not yet measured | not yet measured | `ABX_JOBS=2 dv/run_tests.sh -p 2 edge` |
 
 | target | what it runs | in CI |
