@@ -3,13 +3,14 @@
 set -u
 cd "$(dirname "$0")/../../.."
 
-# Pick the runs, all of them unless TESTS names some tests
+# Pick the runs, all of them unless TESTS names some tests, each with every seed
+# (random) or with one seed (random:2)
 runs=()
 for entry in "random 1" "random 2" "random 3" "retry 4" "abort 5" "abort 6" \
     "ordered 7" "stress 8" "vector 9" "vector 10" "retry 11" "mx_full 12" \
     "perf_gemm 1" "perf_queue 1"; do
   read -r test seed <<< "$entry"
-  if [ -n "${TESTS:-}" ] && ! grep -qw -- "$test" <<< "$TESTS"; then
+  if [ -n "${TESTS:-}" ] && ! tr ' ' '\n' <<< "$TESTS" | grep -qx -- "$test\|$test:$seed"; then
     continue
   fi
   runs+=(-r "+test=$test +seed=$seed")
