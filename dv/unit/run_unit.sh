@@ -20,10 +20,15 @@ print its last line, counts as one more failure.
   -r ARGS    one run with these plusargs (repeatable), default one plain run
   -e REGEX   last line of a complete run, default "DONE TOP" or "N passed, N failed"
   -c CMD     a check command counted as one test before the testbenches
+  -C FLAGS   C++ compiler flags of every build (ABX_UNIT_CFLAGS wins)
+  -n PATTERN generated objects matching this make pattern compile without
+             optimization (repeatable; needs --output-groups 0)
   -T SEC     wall-clock limit per run (default 1200)
+  -L B=SEC   wall-clock limit per run of build B (repeatable)
 
-ABX_VFLAGS adds Verilator arguments to every build, and ABX_COV_DIR names a
-folder for the coverage data of each run. SEED sets the seed (default 1).
+ABX_VFLAGS adds Verilator arguments to every build, ABX_UNIT_PLUSARGS adds
+plusargs to every run, and ABX_COV_DIR names a folder for the coverage data of
+each run. SEED sets the seed (default 1).
 USAGE
 }
 
@@ -34,8 +39,11 @@ warnings="-Wno-fatal -Wno-lint -Wno-style"
 runs=()
 end_regex=""
 checks=()
+cflags=""
+unoptimized=()
 limit=1200
-while getopts "u:b:f:w:r:e:c:T:h" opt; do
+declare -A build_limit=()
+while getopts "u:b:f:w:r:e:c:C:n:T:L:h" opt; do
   case $opt in
     u) unit=$OPTARG ;;
     b) builds_default=$OPTARG ;;
@@ -44,7 +52,10 @@ while getopts "u:b:f:w:r:e:c:T:h" opt; do
     r) runs+=("$OPTARG") ;;
     e) end_regex=$OPTARG ;;
     c) checks+=("$OPTARG") ;;
+    C) cflags=$OPTARG ;;
+    n) unoptimized+=("$OPTARG") ;;
     T) limit=$OPTARG ;;
+    L) build_limit[${OPTARG%%=*}]=${OPTARG#*=} ;;
     h) usage; exit 0 ;;
     *) usage; exit 2 ;;
   esac
@@ -62,6 +73,7 @@ shift 2
 seed=${SEED:-1}
 jobs=${ABX_JOBS:-2}
 builds=${BUILDS:-$builds_default}
+cflags=${ABX_UNIT_CFLAGS:-$cflags}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -118,10 +130,26 @@ for build in $builds; do
       dir=$out/$build/$top
     fi
     mkdir -p "$dir"
+
+    # Give make the objects to compile without optimization. The -O0 comes after
+    # the flags of the build so that it wins, and these objects read the plain
+    # header, because gcc rejects a precompiled header built at another level.
+    makeflags=()
+    if [ ${#unoptimized[@]} -gt 0 ]; then
+      for pattern in "${unoptimized[@]}"; do
+        printf '%s.o: private CPPFLAGS += -O0\n' "$pattern"
+        printf '%s.o: private VK_PCH_I_FAST = -include V%s__pch.h\n' "$pattern" "$top"
+        printf '%s.o: private VK_PCH_I_SLOW = -include V%s__pch.h\n' "$pattern" "$top"
+      done > "$dir/unoptimized.mk"
+      makeflags=(-MAKEFLAGS "-f $dir/unoptimized.mk")
+    fi
+
     echo "Building $label"
+    begin=$SECONDS
     # shellcheck disable=SC2086
     if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
-        -j "$jobs" --build-jobs "$jobs" $warnings "${define[@]}" "${common[@]}" ${ABX_VFLAGS:-} \
+        -j "$jobs" --build-jobs "$jobs" $warnings "${define[@]}" "${common[@]}" \
+        ${cflags:+-CFLAGS "$cflags"} "${makeflags[@]}" ${ABX_VFLAGS:-} \
         --top-module "$top" -Mdir "$dir/obj" -o sim ${top_args[$index]} \
         > "$dir/build.log" 2>&1; then
       tail -n 30 "$dir/build.log"
@@ -129,16 +157,20 @@ for build in $builds; do
       failed=$((failed + 1))
       continue
     fi
+    echo "Built $label in $((SECONDS - begin)) s"
 
     regex=${end_regex:-"^DONE $top\$|^[0-9]+ passed, [0-9]+ failed\$"}
     for run in "${!runs[@]}"; do
       log=$dir/run$run.log
       coverage=${ABX_COV_DIR:-}/${unit}_${build}_${top}_$run.dat
+      run_limit=${build_limit[$build]:-$limit}
       echo "Running $label${runs[$run]:+ with ${runs[$run]}}, seed $seed"
+      begin=$SECONDS
       # shellcheck disable=SC2086
-      timeout "$limit" "$dir/obj/sim" ${runs[$run]} +verilator+seed+$seed \
+      timeout "$run_limit" "$dir/obj/sim" ${runs[$run]} ${ABX_UNIT_PLUSARGS:-} +verilator+seed+$seed \
         +verilator+rand+reset+2 ${ABX_COV_DIR:+"+verilator+coverage+file+$coverage"} > "$log" 2>&1
       status=$?
+      echo "Ran $label in $((SECONDS - begin)) s"
       if [ "$build" = none ]; then
         grep -E '^(PASS|FAIL) ' "$log"
       else
@@ -148,7 +180,7 @@ for build in $builds; do
       passed=$((passed + $(grep -c '^PASS ' "$log")))
       failed=$((failed + $(grep -c '^FAIL ' "$log")))
       if [ $status -ne 0 ] || ! grep -q -E "$regex" "$log"; then
-        [ $status -eq 124 ] && echo "$label timed out after $limit s"
+        [ $status -eq 124 ] && echo "$label timed out after $run_limit s"
         echo "FAIL $label stopped early (exit status $status, see $log)"
         failed=$((failed + 1))
       fi

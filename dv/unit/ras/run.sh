@@ -1,28 +1,10 @@
 #!/usr/bin/env bash
-# Build and run the lifecycle unit testbench on every build
-#
-# Usage: run.sh [build folder], default build/ras. The testbench runs once per
-# build on a fixed seed and prints one PASS or FAIL line per test. A build that
-# does not compile, or a run that stops before its DONE line, counts as a
-# failure.
-
+# Lifecycle unit testbench, on every build unless BUILDS names some
 set -u
-
-here=$(cd "$(dirname "$0")" && pwd)
-root=$(cd "$here/../../.." && pwd)
-build=${1:-$root/build/ras}
-seed=${SEED:-1}
-builds=${BUILDS:-server edge small}
-passed=0
-failed=0
-
-mkdir -p "$build"
-build=$(cd "$build" && pwd)
+cd "$(dirname "$0")/../../.."
 
 # Name the sources relative to the tree, because Verilator writes each source path
 # into the generated C++ and a path that differs per copy defeats the compiler cache
-cd "$root" || exit 1
-
 rtl=(
   "rtl/pkg/abx_cfg_pkg.sv"
   "rtl/pkg/abx_pkg.sv"
@@ -37,39 +19,5 @@ rtl=(
   "rtl/ras/abx_ras.sv"
 )
 
-for b in $builds; do
-  case $b in
-    server) define="" ;;
-    edge) define="+define+ABX_BUILD_EDGE" ;;
-    small) define="+define+ABX_BUILD_SMALL" ;;
-    *) echo "FAIL unknown build $b"; failed=$((failed + 1)); continue ;;
-  esac
-  dir=$build/$b
-  mkdir -p "$dir"
-  echo "Building tb_ras ($b)"
-  # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j 2 --build-jobs 2 $define ${ABX_VFLAGS:-} \
-      --top-module tb_ras -Mdir "$dir/obj" -o sim -Idv/unit/ras \
-      "${rtl[@]}" "dv/unit/ras/tb_ras.sv" > "$dir/build.log" 2>&1; then
-    tail -n 30 "$dir/build.log"
-    echo "FAIL tb_ras ($b) does not build"
-    failed=$((failed + 1))
-    continue
-  fi
-
-  echo "Running tb_ras ($b)"
-  timeout 1200 "$dir/obj/sim" +verilator+seed+$seed +verilator+rand+reset+2 \
-    ${ABX_COV_DIR:+"+verilator+coverage+file+$ABX_COV_DIR/ras_$b.dat"} > "$dir/run.log" 2>&1
-  status=$?
-  sed "s/^\(PASS\|FAIL\) /\1 $b /" "$dir/run.log"
-  passed=$((passed + $(grep -c '^PASS ' "$dir/run.log")))
-  failed=$((failed + $(grep -c '^FAIL ' "$dir/run.log")))
-  if [ $status -ne 0 ] || ! grep -q '^DONE tb_ras$' "$dir/run.log"; then
-    echo "FAIL tb_ras ($b) stopped early (exit status $status)"
-    failed=$((failed + 1))
-  fi
-done
-
-echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+exec dv/unit/run_unit.sh -u ras -e '^DONE tb_ras$' -f -Idv/unit/ras "${1:-build/ras}" \
+  -- tb_ras "${rtl[@]}" dv/unit/ras/tb_ras.sv
