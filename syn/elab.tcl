@@ -12,11 +12,15 @@ foreach line [split [read $flist] "\n"] {
 }
 close $flist
 
-# Modules instantiated once per MAC cell or lane. The frontend flattens every
-# instance, which was most of the run time, so each is checked once on its own
-# and stands as a blackbox in the whole design.
+# Modules instantiated once per MAC cell, check cell, lane or bank. The frontend
+# flattens every instance, which was most of the run time and memory, so each is
+# checked once on its own and stands in the whole design as a stub that keeps
+# only its combinational paths from inputs to outputs.
 set replicated {
   abx_array_cell rtl/array/abx_array_cell.sv
+  abx_array_chk rtl/array/abx_array_chk.sv
+  abx_acc_lane rtl/acc/abx_acc_lane.sv
+  abx_spad_rsp rtl/spad/abx_spad_rsp.sv
   abx_post_lane rtl/post/abx_post_lane.sv
 }
 
@@ -51,9 +55,24 @@ proc check_design {tag} {
   yosys check -assert
 }
 
-# Check each replicated module alone, and that every path from one of its
-# inputs to one of its outputs passes a register, so no loop can run through
-# its blackbox in the whole design
+# List the selection as names without the module prefix
+proc selected {expression} {
+  global out
+  yosys tee -q -o $out/selection.txt select -list {*}$expression
+  set handle [open $out/selection.txt]
+  set names {}
+  foreach line [split [read $handle] "\n"] {
+    if {[regexp {^[^/]+/(\S+)$} $line -> name]} { lappend names $name }
+  }
+  close $handle
+  file delete $out/selection.txt
+  return [lsort $names]
+}
+
+# Check each replicated module alone and find, for each output, the inputs
+# that reach it without passing a register
+set stubs $out/stubs.sv
+set stub [open $stubs w]
 foreach {module source} $replicated {
   puts "elab: $build $module"
   yosys design -reset
@@ -62,36 +81,43 @@ foreach {module source} $replicated {
   yosys proc
   check_design $module
   yosys opt_clean
-  yosys select -assert-none i:* %co*:-$registers o:* %i
-}
+  set paths {}
+  foreach output [selected [list o:*]] {
+    set inputs [selected [list $module/w:$output %ci*:-$registers i:* %i]]
+    lappend paths $output $inputs
+    if {[llength $inputs] > 0} { puts "elab: $build $module $output depends on [join $inputs {, }]" }
+  }
 
-# Write a blackbox of each replicated module: its header with an empty body
-set stubs $out/blackboxes.sv
-set stub [open $stubs w]
-set whole {}
-foreach file $files {
-  if {[lsearch -exact $replicated $file] < 0} { lappend whole $file }
-}
-foreach {module source} $replicated {
+  # Write the stub: the header, and each output as the parity of the inputs that
+  # reach it, so that a loop through the module still shows in the whole design
   set text [read [set handle [open $source]]]
   close $handle
   if {![regexp "module $module\\M.*?\\n\\);" $text header]} {
     error "elab: no port list of $module in $source"
   }
-  puts $stub "(* blackbox *)\n$header\nendmodule\n"
+  puts $stub $header
+  foreach {output inputs} $paths {
+    if {[llength $inputs] == 0} {
+      puts $stub "  assign $output = '0;"
+    } else {
+      puts $stub "  assign $output = {\$bits($output){^{[join $inputs {, }]}}};"
+    }
+  }
+  puts $stub "endmodule\n"
 }
 close $stub
+set whole {}
+foreach file $files {
+  if {[lsearch -exact $replicated $file] < 0} { lappend whole $file }
+}
 
-# Check the whole design around the blackboxes
-# The feeder's transpose buffer unrolls past the frontend's default loop limit
+# Check the whole design with the stubs, which are the only definitions of the
+# replicated modules that it reads. The feeder's transpose buffer unrolls past the frontend's default loop limit
 puts "elab: $build abx_top"
 yosys design -reset
-read_slang {*}$defs --empty-blackboxes --unroll-limit=200000 --top abx_top {*}$whole $stubs
+read_slang {*}$defs --unroll-limit=200000 --top abx_top {*}$whole $stubs
 yosys hierarchy -check -top abx_top
 yosys proc
 check_design abx_top
-foreach {module source} $replicated {
-  yosys select -assert-min 1 t:$module
-}
 yosys tee -q -o $out/stat.txt stat
 puts "elab: $build clean"
