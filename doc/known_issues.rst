@@ -200,17 +200,20 @@ Weaknesses found by review, probes and unit tests
        cannot share a build folder, because each deletes the folder's logs
        when it starts.
    * - Accumulator unit testbench on the server configuration
-     - The accumulator testbench builds without C++ optimization, because gcc
-       takes over an hour to optimize its test program. Its server
-       configuration then ran for more than 13 minutes alone in the last CI
-       rehearsal without finishing, past the 1,200 s guard of its script, so
+     - The accumulator testbench's test program builds without C++
+       optimization, because gcc takes over an hour to optimize it. Built
+       wholly without optimization, its server configuration ran for more
+       than 13 minutes alone in a CI rehearsal without finishing, past the 1,200 s guard of its script, so
        it runs in ``make long`` (suite acc_server, with a four-hour guard)
        and CI runs the small and edge configurations. It has not been run to
        its end since the lane stash was protected.
    * - Unit test scripts
-     - The scripts of the accumulator, post, ring, feeder, array and ras unit
-       testbenches still carry their own build and run steps instead of the
-       shared runner ``dv/unit/run_unit.sh``.
+     - Every unit testbench script builds and runs through the shared runner
+       ``dv/unit/run_unit.sh``. The accumulator testbench's own code still
+       compiles without C++ optimization, because gcc takes over an hour to
+       optimize its test program, and only the RTL beside it compiles with
+       ``-O1``. The feeder and array testbenches now also build with
+       ``--x-assign unique``, like the others.
 
 Features and sign-off steps not yet built
 -----------------------------------------
@@ -220,8 +223,9 @@ Features and sign-off steps not yet built
   and m33 is waived as equivalent (the negated product term of the edge
   build's integer path is always zero). m21 is killed by the feeder
   testbench, because the four-bit decode it changes feeds only the B row
-  sums of the check column. m29 and m31 are killed by their testbench's own
-  time limit.
+  sums of the check column. m35 is killed by the post-processing
+  testbench, which checks the same FP32 adder alone. m29 and m31 are killed
+  by their testbench's own time limit.
 - Coverage is measured on the small build only. The edge build's branches
   without FP are not counted, and CMD_INVALID detail 3 has no cover point
   because the small build accepts every format.

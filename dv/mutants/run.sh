@@ -108,7 +108,7 @@ fi
 
 # Order the rows: the testbenches whose rows ran longest in the recorded verdicts
 # first, then the others in table order
-slow_first=(acc post seq ring)
+slow_first=(post acc ring)
 testbench_of() {
   if [[ $1 =~ dv/unit/([a-z]+)/run\.sh ]]; then
     echo "${BASH_REMATCH[1]}"
