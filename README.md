@@ -55,7 +55,7 @@ make lint elab test coverage formal mutants
 | target | what it runs | in CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the server, edge and small builds (waivers with reasons in `rtl/lint/abx.vlt`) | yes |
-| `make elab` | Yosys `read_slang` on each build, failing on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`). The MAC cell, the check cell, the accumulator lane, the scratchpad response block and the post lane are read and checked once on their own. In the whole design each of them is a stub whose outputs depend on exactly those inputs that reach them without passing a register, so a loop through one of them is still found. | yes |
+| `make elab` | Yosys `read_slang` on each build, failing on a latch, a combinational loop, an undriven or a multiply driven net (`syn/elab.tcl`). The MAC cell, the check cell, the accumulator lane, the scratchpad response block and the post lane are read and checked once on their own. In the whole design each of them is a stub in which every output port depends on each input port that reaches it inside the module without passing a register, so a loop through one of them is still found. | yes |
 | `make test` | the `test` group of `dv/suites.list`: the C reference model with its NumPy and ml-dtypes checks, the unit testbenches, the top-level lists of the small, edge and server builds, and a 50-upset sample of the upset campaign on the small build; it ends with `N passed, N failed` | yes |
 | `make long` | long seeds, the 65,600-job used.idx wrap, the avail.idx wrap, the full-size MXFP4 super-tile and the small-build tests on the server build (`dv/tests/small_long.list`, `dv/tests/server_long.list`), and the upset tests with four campaign upsets on the server build (`dv/tests/fault_server.list`), and the server configuration of the accumulator unit testbench | no |
 | `make perf` | the performance targets on the server build (`dv/tests/server_perf.list`) | no |
