@@ -50,7 +50,7 @@ The test command, which CI runs through `.ci/run`, is:
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` starts the six targets side by side and adds their results into one `N passed, N failed` line. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory side by side. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes. Each row names the shortest test command that was seen to kill it, a unit testbench on one build (one random seed for the sequencer), and rows of one testbench share one command, so that it runs unmutated once.
+`.ci/run` starts the six targets side by side and adds their results into one `N passed, N failed` line. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory side by side. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes. Each row names the shortest test command that was seen to kill it, a unit testbench on one build (one random seed for the sequencer).
 
 | target | what it runs | in CI |
 |---|---|---|
