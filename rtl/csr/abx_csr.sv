@@ -55,7 +55,8 @@ module abx_csr
     output logic      [SCRUB_INTERVAL_W-1:0]       o_scrub_interval,
     input  logic                                   i_scrub_pass,
     input  logic                                   i_cnt_scrub_corr,
-    input  logic                                   i_cnt_scrub_uncorr
+    input  logic                                   i_cnt_scrub_uncorr,
+    input  logic                                   i_array_busy
 );
 
   // Global register offsets
@@ -79,6 +80,8 @@ module abx_csr
   localparam logic [11:0] OFF_SCRUB_COUNT = 12'h064;
   localparam logic [11:0] OFF_SCRUB_CORRECTED = 12'h068;
   localparam logic [11:0] OFF_SCRUB_UNCORRECTABLE = 12'h06C;
+  localparam logic [11:0] OFF_ARRAY_BUSY_LO = 12'h070;
+  localparam logic [11:0] OFF_ARRAY_BUSY_HI = 12'h074;
 
   // Identification values
   localparam logic [31:0] ID_VALUE = 32'h4142_5831;
@@ -98,6 +101,8 @@ module abx_csr
   localparam int unsigned LOG_DROP_W = $clog2(LOG_INPUTS + 1);
   localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_MIN = SCRUB_INTERVAL_W'(16);
   localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = SCRUB_INTERVAL_W'(4096);
+  localparam int unsigned BUSY_W = 64;
+  localparam int unsigned BUSY_LOW_W = 16;
 
   // Counter slots
   localparam int unsigned CNT_OVERFLOW = 0;
@@ -425,6 +430,47 @@ module abx_csr
     );
   end
 
+  // Array busy cycles. The input is registered first, because it comes from the feeder
+  // across the block. The upper bits are incremented from their register alone and
+  // selected by the wrap of the low bits, so no carry runs the whole count in one cycle.
+  logic busy_in_r;
+  logic [BUSY_LOW_W-1:0] busy_low_r;
+  logic [BUSY_W-1:BUSY_LOW_W] busy_high_r;
+  logic [BUSY_W-1:BUSY_LOW_W] busy_high_inc;
+  logic busy_wrap;
+  logic [BUSY_W-1:0] busy_count;
+  logic [31:0] busy_hi_copy_r;
+  logic busy_lo_read;
+
+  assign busy_wrap = busy_in_r && (&busy_low_r);
+  assign busy_high_inc = busy_high_r + 1'b1;
+  assign busy_count = {busy_high_r, busy_low_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_in_r   <= 1'b0;
+      busy_low_r  <= '0;
+      busy_high_r <= '0;
+    end else begin
+      busy_in_r  <= i_array_busy;
+      busy_low_r <= busy_low_r + BUSY_LOW_W'(busy_in_r);
+      if (busy_wrap) begin
+        busy_high_r <= busy_high_inc;
+      end
+    end
+  end
+
+  // Copy the upper word when the lower one is read, so the pair is one count
+  assign busy_lo_read = read_pend_r && read_global && read_offset == OFF_ARRAY_BUSY_LO;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_hi_copy_r <= '0;
+    end else if (busy_lo_read) begin
+      busy_hi_copy_r <= busy_count[63:32];
+    end
+  end
+
   // Global read data
   logic [31:0] global_rdata;
 
@@ -450,6 +496,8 @@ module abx_csr
       OFF_SCRUB_COUNT: global_rdata = scrub_count_r;
       OFF_SCRUB_CORRECTED: global_rdata = counter_value[CNT_SCRUB_CORR];
       OFF_SCRUB_UNCORRECTABLE: global_rdata = counter_value[CNT_SCRUB_UNCORR];
+      OFF_ARRAY_BUSY_LO: global_rdata = busy_count[31:0];
+      OFF_ARRAY_BUSY_HI: global_rdata = busy_hi_copy_r;
       default: global_rdata = '0;
     endcase
   end
@@ -484,6 +532,10 @@ module abx_csr
   assert property (ar_fire |-> !r_valid_r && !read_pend_r);
   // At most one own event a cycle
   assert property ($onehot0(queue_event));
+  // The busy count moves by the registered input and never goes back
+  assert property (busy_count == $past(busy_count) + BUSY_W'($past(busy_in_r)));
+  // The upper copy changes only on a read of the lower word
+  assert property (!$past(busy_lo_read) |-> $stable(busy_hi_copy_r));
 `endif
 
 endmodule

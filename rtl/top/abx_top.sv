@@ -236,6 +236,10 @@ module abx_top
     $error("scratchpad regions exceed the scratchpad");
   end
 
+  // Array busy cycles. Held low until the feeder drives it.
+  logic                             array_busy;
+  assign array_busy = 1'b0;
+
   // Registers and interrupts
   abx_csr u_csr (
     .i_clk              (i_clk),
@@ -289,7 +293,8 @@ module abx_top
     .o_scrub_interval   (scrub_interval),
     .i_scrub_pass       (scrub_pass),
     .i_cnt_scrub_corr   (cnt_scrub_corr),
-    .i_cnt_scrub_uncorr (cnt_scrub_uncorr)
+    .i_cnt_scrub_uncorr (cnt_scrub_uncorr),
+    .i_array_busy       (array_busy)
   );
 
   // Queue lifecycle, watchdog and error aggregation

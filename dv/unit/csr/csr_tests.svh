@@ -1349,3 +1349,102 @@ task automatic test_doorbell_reset();
   check(doorbells[q] == rings_before + 1, "the enable after the reset rings once");
   end_test();
 endtask
+
+// Read ARRAY_BUSY as the specification gives it, LO first
+task automatic read_busy(output longint unsigned value);
+  bit [31:0] lo;
+  bit [31:0] hi;
+  axil_read(G_ARRAY_BUSY_LO, lo);
+  axil_read(G_ARRAY_BUSY_HI, hi);
+  value = {hi, lo};
+endtask
+
+// Start the count at a chosen value through the registers that hold it
+task automatic preset_busy(longint unsigned value);
+  array_busy = 1'b0;
+  step(3);
+  dut.busy_low_r = value[15:0];
+  dut.busy_high_r = value[63:16];
+  busy_seen = value;
+  step();
+endtask
+
+// ARRAY_BUSY counts busy cycles, is never cleared, and reads as one count
+task automatic test_array_busy();
+  longint unsigned value;
+  longint unsigned first;
+  longint unsigned floor;
+  longint unsigned starts[2] = '{64'h0000_0002_FFFF_FF80, 64'h7FFF_FFFF_FFFF_FF80};
+  bit [31:0] hi;
+  begin_test("array_busy");
+  block_reset();
+  read_busy(value);
+  check(value == 0, $sformatf("ARRAY_BUSY %h after reset", value));
+
+  // Random busy and idle stretches, read once the input is low
+  for (int i = 0; i < 30; i++) begin
+    array_busy = 1'($urandom_range(0, 1));
+    step($urandom_range(1, 40));
+  end
+  array_busy = 1'b0;
+  step(2);
+  read_busy(value);
+  check(value == busy_seen && value != 0, $sformatf(
+        "ARRAY_BUSY %0d after random traffic, expected %0d", value, busy_seen));
+  read_busy(value);
+  check(value == busy_seen, "ARRAY_BUSY is not cleared by a read");
+  wr(G_ARRAY_BUSY_LO, 32'hFFFF_FFFF);
+  wr(G_ARRAY_BUSY_HI, 32'hFFFF_FFFF);
+  read_busy(value);
+  check(value == busy_seen, "ARRAY_BUSY ignores writes");
+
+  // Busy for many cycles in a row, reads while it counts
+  array_busy = 1'b1;
+  step(500);
+  read_busy(value);
+  check(value <= busy_seen && value + 20 >= busy_seen, $sformatf(
+        "ARRAY_BUSY %0d while busy, %0d cycles seen", value, busy_seen));
+  array_busy = 1'b0;
+  step(2);
+  read_busy(value);
+  check(value == busy_seen, "ARRAY_BUSY after a long stretch");
+
+  // HI keeps the copy of the last LO read while the count carries into it
+  preset_busy(64'h0000_0000_FFFF_FFC0);
+  axil_read(G_ARRAY_BUSY_LO, hi);
+  check(hi == 32'hFFFF_FFC0, $sformatf("LO %h below the carry", hi));
+  array_busy = 1'b1;
+  step(100);
+  array_busy = 1'b0;
+  step(2);
+  axil_read(G_ARRAY_BUSY_HI, hi);
+  check(hi == 32'h0, $sformatf("HI %h, expected the copy taken before the carry", hi));
+  read_busy(value);
+  check(value == busy_seen && value[63:32] == 32'h1, $sformatf(
+        "ARRAY_BUSY %h after the carry, expected %h", value, busy_seen));
+
+  // Pairs read while the count crosses bit 32 and bit 63 are each one count
+  foreach (starts[start]) begin
+    preset_busy(starts[start]);
+    first = starts[start];
+    array_busy = 1'b1;
+    for (int i = 0; i < 20; i++) begin
+      floor = busy_seen;
+      read_busy(value);
+      check(value + 2 >= floor && value <= busy_seen && value >= first, $sformatf(
+            "pair %h read between %h and %h", value, floor, busy_seen));
+      first = value;
+    end
+    array_busy = 1'b0;
+    check(first > starts[start] + 64'h80, $sformatf("pairs crossed the carry from %h to %h",
+                                                       starts[start], first));
+  end
+
+  // A block reset clears the count and the copy
+  block_reset();
+  axil_read(G_ARRAY_BUSY_HI, hi);
+  check(hi == 32'h0, "HI copy after a block reset");
+  read_busy(value);
+  check(value == 0, $sformatf("ARRAY_BUSY %h after a block reset", value));
+  end_test();
+endtask

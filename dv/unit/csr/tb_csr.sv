@@ -30,6 +30,8 @@ module tb_csr;
   localparam bit [15:0] G_SCRUB_COUNT = 16'h064;
   localparam bit [15:0] G_SCRUB_CORRECTED = 16'h068;
   localparam bit [15:0] G_SCRUB_UNCORRECTABLE = 16'h06C;
+  localparam bit [15:0] G_ARRAY_BUSY_LO = 16'h070;
+  localparam bit [15:0] G_ARRAY_BUSY_HI = 16'h074;
 
   localparam bit [15:0] Q_DESC_LO = 16'h000;
   localparam bit [15:0] Q_DESC_HI = 16'h004;
@@ -134,6 +136,7 @@ module tb_csr;
   logic scrub_pass = 1'b0;
   logic cnt_scrub_corr = 1'b0;
   logic cnt_scrub_uncorr = 1'b0;
+  logic array_busy = 1'b0;
 
   abx_csr dut (
       .i_clk            (clk),
@@ -187,7 +190,8 @@ module tb_csr;
       .o_scrub_interval (scrub_interval),
       .i_scrub_pass     (scrub_pass),
       .i_cnt_scrub_corr (cnt_scrub_corr),
-      .i_cnt_scrub_uncorr(cnt_scrub_uncorr)
+      .i_cnt_scrub_uncorr(cnt_scrub_uncorr),
+      .i_array_busy     (array_busy)
   );
 
   // Handshakes seen at each rising edge
@@ -202,6 +206,14 @@ module tb_csr;
   logic [1:0] r_resp_seen = '0;
   int unsigned doorbells[NQ];
   int unsigned reset_reqs[NQ];
+
+  // Busy cycles seen at the port since the last block reset
+  longint unsigned busy_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) busy_seen <= 0;
+    else if (array_busy) busy_seen <= busy_seen + 1;
+  end
 
   always @(posedge clk) begin
     aw_hs  <= awvalid && awready;
@@ -473,6 +485,7 @@ module tb_csr;
     test_scrub_interval();
     test_ack_race();
     test_doorbell_reset();
+    test_array_busy();
     $display("tb_csr: %0d tests passed, %0d failed", passes, fails);
     $display("DONE tb_csr");
     $finish;
