@@ -94,6 +94,24 @@ module abx_rdma
   logic      [    NUM_CTX-1:0]             resp_ctx_busy;
   logic      [ NUM_QUEUES-1:0]             resp_q_busy;
 
+  // Register the abort and kill levels at the port, because they come from the lifecycle
+  // unit across the block and fan out to every slot and entry. Slots, entries and counted
+  // lines then see them one cycle late. Three uses keep the port level, each a short path
+  // to a flop or to the ring port: a chain read allocated in that cycle is marked dead, a
+  // line of a stopped job is not loaded for the scratchpad, and a ring response is held back.
+  logic      [    NUM_CTX-1:0]             ctx_abort_r;
+  logic      [ NUM_QUEUES-1:0]             q_kill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_abort_r <= '0;
+      q_kill_r    <= '0;
+    end else begin
+      ctx_abort_r <= i_ctx_abort;
+      q_kill_r    <= i_q_kill;
+    end
+  end
+
   abx_rdma_slots u_slots (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -112,8 +130,8 @@ module abx_rdma
       .i_last_slot    (last_slot),
       .i_line_valid   (line_valid),
       .i_line_slot    (line_slot),
-      .i_ctx_abort    (i_ctx_abort),
-      .i_q_kill       (i_q_kill),
+      .i_ctx_abort    (ctx_abort_r),
+      .i_q_kill       (q_kill_r),
       .o_slot_live    (slot_live),
       .o_ctx_live     (ctx_live)
   );
@@ -163,8 +181,10 @@ module abx_rdma
       .o_credit_take(credit_take),
       .o_beat_valid (beat_valid),
       .o_beat       (beat),
-      .i_ctx_abort  (i_ctx_abort),
-      .i_q_kill     (i_q_kill),
+      .i_ctx_abort  (ctx_abort_r),
+      .i_q_kill     (q_kill_r),
+      .i_ring_abort (i_ctx_abort),
+      .i_ring_kill  (i_q_kill),
       .o_q_entries  (q_entries),
       .o_stray      (o_stray),
       .o_stray_id   (o_stray_id)
@@ -186,8 +206,10 @@ module abx_rdma
       .o_sp_req        (o_sp_req),
       .o_line_valid    (line_valid),
       .o_line_slot     (line_slot),
-      .i_ctx_abort     (i_ctx_abort),
-      .i_q_kill        (i_q_kill),
+      .i_ctx_abort     (ctx_abort_r),
+      .i_q_kill        (q_kill_r),
+      .i_port_abort    (i_ctx_abort),
+      .i_port_kill     (i_q_kill),
       .o_ctx_busy      (resp_ctx_busy),
       .o_q_busy        (resp_q_busy)
   );

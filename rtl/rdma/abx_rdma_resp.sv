@@ -22,6 +22,8 @@ module abx_rdma_resp
     output logic         [    SLOT_W-1:0] o_line_slot,
     input  logic         [   NUM_CTX-1:0] i_ctx_abort,
     input  logic         [NUM_QUEUES-1:0] i_q_kill,
+    input  logic         [   NUM_CTX-1:0] i_port_abort,
+    input  logic         [NUM_QUEUES-1:0] i_port_kill,
     output logic         [   NUM_CTX-1:0] o_ctx_busy,
     output logic         [NUM_QUEUES-1:0] o_q_busy
 );
@@ -196,8 +198,8 @@ module abx_rdma_resp
 
   // A killed queue or an aborted context gets no ring response
   assign ring_walk = !ring_rsp_r.tag[RING_TAG_W-1];
-  assign o_ring_rsp_valid = ring_valid_r && !i_q_kill[ring_qid_r] &&
-      !(ring_walk && i_ctx_abort[ring_rsp_r.tag[CTX_W-1:0]]);
+  assign o_ring_rsp_valid = ring_valid_r && !i_port_kill[ring_qid_r] &&
+      !(ring_walk && i_port_abort[ring_rsp_r.tag[CTX_W-1:0]]);
   assign o_ring_rsp = ring_rsp_r;
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
@@ -325,7 +327,7 @@ module abx_rdma_resp
   assign pick_flush = flush_valid;
   assign pick_valid = flush_valid || join_valid;
   assign pick = pick_flush ? flush_head : join_head;
-  assign pick_dead = i_ctx_abort[pick.ctx] || i_q_kill[pick.qid];
+  assign pick_dead = i_port_abort[pick.ctx] || i_port_kill[pick.qid];
   assign flush_pop = load && pick_flush;
   assign join_pop = load && !pick_flush && join_valid;
   assign sp_accept = sp_valid_r && i_sp_ready;

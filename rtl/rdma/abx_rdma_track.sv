@@ -37,6 +37,8 @@ module abx_rdma_track
     output rd_beat_t                                   o_beat,
     input  logic         [    NUM_CTX-1:0]             i_ctx_abort,
     input  logic         [ NUM_QUEUES-1:0]             i_q_kill,
+    input  logic         [    NUM_CTX-1:0]             i_ring_abort,
+    input  logic         [ NUM_QUEUES-1:0]             i_ring_kill,
     output logic         [ NUM_QUEUES-1:0]             o_q_entries,
     output logic                                       o_stray,
     output logic         [   AXI_ID_W-1:0]             o_stray_id
@@ -226,10 +228,12 @@ module abx_rdma_track
   assign alloc = ring_go || burst_go;
 
   // A chain read of a context dies with the context, so that its response never
-  // reaches a later job that reuses the context number
+  // reaches a later job that reuses the context number. The read takes the abort and
+  // kill straight from the port: the registered levels still hold a context released
+  // in the cycle before, and a new job's first read may already come in this cycle.
   assign ring_walk = !i_ring_req.tag[RING_TAG_W-1];
   assign ring_ctx = i_ring_req.tag[CTX_W-1:0];
-  assign ring_dead = i_q_kill[i_ring_req.qid] || (ring_walk && i_ctx_abort[ring_ctx]);
+  assign ring_dead = i_ring_kill[i_ring_req.qid] || (ring_walk && i_ring_abort[ring_ctx]);
 
   assign o_issue_valid = burst_go;
   assign o_issue_slot = burst.slot;
