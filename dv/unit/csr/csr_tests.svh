@@ -1359,14 +1359,17 @@ task automatic read_busy(output longint unsigned value);
   value = {hi, lo};
 endtask
 
-// Start the count at a chosen value through the registers that hold it
+// Start the count at a chosen value through the registers that hold it. The jump would
+// trip the design's step assertion, so assertions are off around it.
 task automatic preset_busy(longint unsigned value);
   array_busy = 1'b0;
   step(3);
+  $assertoff;
   dut.busy_low_r = value[15:0];
   dut.busy_high_r = value[63:16];
   busy_seen = value;
-  step();
+  step(2);
+  $asserton;
 endtask
 
 // ARRAY_BUSY counts busy cycles, is never cleared, and reads as one count
