@@ -534,6 +534,31 @@ module tb_post;
     return beat;
   endfunction
 
+  // Paced beats: each tile's beats become ready when its pass ends, and are then sent as
+  // fast as post takes them
+  typedef struct {
+    acc_out_t beat;
+    longint   due;
+    int       tile;
+  } paced_beat_t;
+
+  // Memory latency of the store in a paced run. A row block of the small build lasts 256
+  // cycles at its 32-cycle passes, less than the 250 cycles of the shipped builds' rate
+  // targets, and two staging slots could not cover that, so there the store answers sooner.
+  localparam int STORE_LATENCY = (BUILD_NAME == "small") ? 32 : 250;
+
+  paced_beat_t paced_q           [$];
+  int          paced_tile = -1;
+  longint      tile_deadline     [$];
+  longint      tile_last_take    [$];
+  bit          paced_store = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_in_valid && o_in_ready && paced_tile >= 0) begin
+      tile_last_take[paced_tile] = cycle;
+    end
+  end
+
   // Drive beats with random gaps; drop a context's beats while it is aborted
   initial begin
     i_in_valid = 1'b0;
@@ -544,7 +569,17 @@ module tb_post;
       if (i_in_valid && o_in_ready) begin
         i_in_valid <= 1'b0;
       end
-      if ((!i_in_valid || o_in_ready) && beat_q.size() > 0 && $urandom_range(0, 9) < 8) begin
+      if ((!i_in_valid || o_in_ready) && paced_q.size() > 0) begin
+        if (cycle >= paced_q[0].due) begin
+          paced_beat_t next;
+          next = paced_q.pop_front();
+          i_in_valid <= 1'b1;
+          i_in <= next.beat;
+          paced_tile <= next.tile;
+        end else begin
+          paced_tile <= -1;
+        end
+      end else if ((!i_in_valid || o_in_ready) && beat_q.size() > 0 && $urandom_range(0, 9) < 8) begin
         acc_out_t beat;
         beat = beat_q.pop_front();
         void'(beat_block_q.pop_front());
@@ -556,6 +591,7 @@ module tb_post;
           i_in_valid <= 1'b1;
           i_in <= beat;
         end
+        paced_tile <= -1;
       end
     end
   end
@@ -623,7 +659,13 @@ module tb_post;
         end
         slot_guard[rb.slot] = 1;
         free_slot_q.push_back(rb.slot);
-        free_due_q.push_back(cycle + $urandom_range(1, 40));
+        // A paced run takes the store's time: one line a cycle after the first response
+        if (paced_store) begin
+          free_due_q.push_back(cycle + STORE_LATENCY +
+                               blk.rows * ((blk.cols * oe + LINE_BYTES - 1) / LINE_BYTES));
+        end else begin
+          free_due_q.push_back(cycle + $urandom_range(1, 40));
+        end
       end
     end
   end
@@ -829,6 +871,77 @@ module tb_post;
     report("retried tile completes its row block in order", data_bad + field_bad - bad_before);
   endtask
 
+  // Two super-tiles of full row blocks whose tiles end a pass every K_STEP / 2 cycles, one K
+  // pair a cycle, so every tile must be taken before the next one is ready
+  task automatic run_paced();
+    int     bad_before;
+    int     pass_cycles;
+    int     late;
+    longint worst;
+    longint start;
+    int     tiles;
+    paced_beat_t built[$];
+    bad_before = data_bad + field_bad;
+    pass_cycles = K_STEP / 2;
+    wait_blocks(blocks_sent, "paced tiles");
+    paced_store = 1'b1;
+    tile_deadline.delete();
+    tile_last_take.delete();
+    tiles = 0;
+    for (int st = 0; st < 2; st++) begin
+      int ctx;
+      int m0;
+      int n0;
+      ctx = 2 + st;
+      config_job(ctx, FP_ENABLE && st == 1);
+      i_job[ctx].cmd.fmt.out_fmt = (st == 0) ? OUT_FP32 : OUT_INT8;
+      i_job[ctx].cmd.fmt.bias_en = 1'b1;
+      i_job[ctx].cmd.fmt.scale_en = 1'b1;
+      m0 = $urandom_range(0, 100) * SUPER_M;
+      n0 = $urandom_range(0, 100) * SUPER_N;
+      i_job[ctx].cmd.m = 16'(m0 + SUPER_M);
+      i_job[ctx].cmd.n = 16'(n0 + SUPER_N);
+      for (int r = 0; r < SUPER_M / ARRAY_ROWS; r++) begin
+        build_block(ctx, FP_ENABLE && st == 1, st, st == 1 && r == SUPER_M / ARRAY_ROWS - 1, 1'b1,
+                    m0 + r * ARRAY_ROWS, ARRAY_ROWS, n0, SUPER_N, r == 0);
+        foreach (block_tiles[t]) begin
+          foreach (block_tiles[t][b]) built.push_back('{beat: block_tiles[t][b], due: 0, tile: tiles});
+          tiles++;
+        end
+      end
+    end
+
+    // Release tile t when its pass ends, pass_cycles after the one before
+    start = cycle + 10;
+    for (int t = 0; t < tiles; t++) begin
+      tile_deadline.push_back(start + longint'(t + 1) * pass_cycles);
+      tile_last_take.push_back(-1);
+    end
+    foreach (built[i]) begin
+      built[i].due = start + longint'(built[i].tile) * pass_cycles;
+      paced_q.push_back(built[i]);
+    end
+    wait_blocks(blocks_sent, "paced tiles");
+    paced_store = 1'b0;
+
+    // Let the store free the last slot and the vector half go back
+    while (free_due_q.size() > 0) @(posedge i_clk);
+    repeat (20) @(posedge i_clk);
+
+    late = 0;
+    worst = -longint'(pass_cycles);
+    foreach (tile_deadline[t]) begin
+      longint over;
+      over = tile_last_take[t] - tile_deadline[t];
+      if (tile_last_take[t] < 0 || over > 0) late++;
+      if (over > worst) worst = over;
+    end
+    $display("  %0d tiles of %0d beats every %0d cycles, %0d late, last beat at worst %0d cycles from the next pass end",
+             tiles, ARRAY_ROWS * ARRAY_COLS / POST_LANES, pass_cycles, late, worst);
+    report("tiles every K_STEP / 2 cycles each taken within a pass",
+           late + data_bad + field_bad - bad_before);
+  endtask
+
   // Values on the rounding ties and saturation points, every output format
   task automatic run_boundary();
     int bad_before;
@@ -938,6 +1051,7 @@ module tb_post;
     rb_ready_pct = 70;
     run_poison();
     run_abort();
+    run_paced();
     report("no write outside an owned slot", stray_writes);
     report("vector halves released after their last row block",
            release_bad + release_q.size() + ((releases > 0) ? 0 : 1));

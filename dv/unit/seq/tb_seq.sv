@@ -137,6 +137,8 @@ module tb_seq;
     int run_cycles;
     int pause_cycles;
     int first_pass_s = -1;
+    int feed_cycles;
+    int feed_end_s = -1;
     int halt_s = -1;
     int last_final_s = -1;
     int last_pass_s = -1;
@@ -145,6 +147,17 @@ module tb_seq;
       return fmt == FMT_INT4 || fmt == FMT_MXFP4;
     endfunction
   endclass
+
+  // Array cycles of one pass: one K index a cycle in INT8 and E4M3, one K pair a cycle in
+  // INT4 and MXFP4, INT passes at least 32 cycles, FP passes in whole 32-element blocks
+  function automatic int feed_len(fmt_in_e fmt, int k_len);
+    case (fmt)
+      FMT_INT4: return (k_len + 1) / 2 < 32 ? 32 : (k_len + 1) / 2;
+      FMT_E4M3: return ((k_len + 31) / 32) * 32;
+      FMT_MXFP4: return ((k_len + 31) / 32) * 16;
+      default: return k_len < 32 ? 32 : k_len;
+    endcase
+  endfunction
 
   // A pass as the feeder and accumulator see it
   class PassRec;
@@ -1162,9 +1175,13 @@ module tb_seq;
       int len;
       int lat;
       bit bad;
-      len = int'(pass.k_len) < 32 ? 32 : int'(pass.k_len);
+      len = feed_len(pass.fmt, int'(pass.k_len));
       if (perf_mode) begin
         feed_busy_until = sample + len;
+        if (pass_by_id.exists(int'(pass.id))) begin
+          pass_by_id[int'(pass.id)].job.feed_cycles += len;
+          pass_by_id[int'(pass.id)].job.feed_end_s = sample + len;
+        end
         lat = len + 200;
       end else begin
         lat = rand_range(pass_lat_min, pass_lat_max);
@@ -1410,22 +1427,28 @@ module tb_seq;
   // Build the job list
   function automatic void make_jobs();
     if (test_name == "perf_gemm") begin
-      // One 2x2-super-tile job with two K steps, INT8
-      Job job;
-      job = new();
-      job.idx = 0;
-      job.queue = 0;
-      job.fmt = FMT_INT8;
-      job.m = 2 * SUPER_M;
-      job.n = 2 * SUPER_N;
-      job.k = 2 * K_STEP;
-      job.lda = job.k;
-      job.ldb = job.n;
-      job.a_addr = 64'h1000_0000;
-      job.b_addr = 64'h2000_0000;
-      plan_job(job);
-      jobs.push_back(job);
-      queue_jobs[0].push_back(job);
+      // 2x2-super-tile jobs with two K steps on one queue: INT8, then INT4 and MXFP4 at
+      // one K pair a cycle
+      int fmts[3];
+      fmts = '{FMT_INT8, FMT_INT4, FP_ENABLE ? FMT_MXFP4 : FMT_INT4};
+      foreach (fmts[i]) begin
+        Job job;
+        job = new();
+        job.idx = i;
+        job.queue = 0;
+        job.fmt = fmts[i];
+        job.m = 2 * SUPER_M;
+        job.n = 2 * SUPER_N;
+        job.k = 2 * K_STEP;
+        job.trans_a = i == 2;
+        job.lda = job.trans_a ? job.m : job.k;
+        job.ldb = job.n;
+        job.a_addr = 64'h1000_0000 + i * 64'h100_0000;
+        job.b_addr = 64'h2000_0000 + i * 64'h100_0000;
+        plan_job(job);
+        jobs.push_back(job);
+        queue_jobs[0].push_back(job);
+      end
       return;
     end
     if (test_name == "mx_full") begin
@@ -1585,13 +1608,33 @@ module tb_seq;
     if (test_name == "retry" && mid_band_retries == 0) fail("no retry of a tile inside its band");
     if (test_name == "vector" && releases_total == 0) fail("no vector half released");
     if (test_name == "perf_gemm") begin
-      Job  job;
       int  busy;
       int  span;
       real util;
-      job  = jobs[0];
-      busy = job.steps_total * K_STEP;
-      span = job.last_pass_s + K_STEP - job.first_req_s;
+      busy = 0;
+
+      // Each job from its first pass to the end of its last, then all from the first load
+      foreach (jobs[i]) begin
+        Job  job;
+        real products;
+        int  peak;
+        fmt_in_e fmt;
+        job  = jobs[i];
+        fmt  = fmt_in_e'(job.fmt);
+        busy += job.feed_cycles;
+        span = job.feed_end_s - job.first_pass_s;
+        util = real'(job.feed_cycles) / real'(span);
+        products = real'(job.m) * real'(job.n) * real'(job.k);
+        peak = job.four() ? 2 * ARRAY_ROWS * ARRAY_COLS : ARRAY_ROWS * ARRAY_COLS;
+        $display("tb_seq: job %0d %s array busy %0d of %0d cycles, %0.1f%%, %0.0f products a cycle of %0d",
+                 i, fmt.name(), job.feed_cycles, span, 100.0 * util, products / real'(span),
+                 peak);
+        if (job.feed_cycles != job.steps_total * feed_len(fmt, K_STEP)) begin
+          fail($sformatf("job %0d array cycles %0d differ from its passes", i, job.feed_cycles));
+        end
+        if (util < 0.90) fail($sformatf("job %0d utilization %0.3f below 0.90", i, util));
+      end
+      span = jobs[jobs.size()-1].feed_end_s - jobs[0].first_req_s;
       util = real'(busy) / real'(span);
       $display("tb_seq: array busy %0d of %0d cycles from the first load, %0.1f%%", busy, span,
                100.0 * util);
