@@ -128,7 +128,8 @@ module abx_post
   logic        [                   1:0][  VEC_WAYS-1:0]                  vec_valid_r;
   logic        [                   1:0][  VEC_WAYS-1:0][CTX_W+VLINE_W:0] vec_tag_r;
   line_t       [                   1:0][  VEC_WAYS-1:0]                  vec_line_r;
-  logic                                                                  fill_busy_r;
+  logic        [                   1:0]                                  fill_wait_r;
+  ctx_t        [                   1:0]                                  fill_wait_ctx_r;
   ctx_t                                                                  fill_ctx_r;
   logic                                                                  fill_kind_r;
   logic        [       CTX_W+VLINE_W:0]                                  fill_tag_r;
@@ -137,6 +138,7 @@ module abx_post
   logic                                                                  fill_take;
   logic                                                                  fill_rsp;
   logic                                                                  rsp_kind;
+  ctx_t                                                                  rsp_ctx;
   logic        [             WAY_W-1:0]                                  rsp_way;
   logic        [       CTX_W+VLINE_W:0]                                  rsp_tag;
   logic                                                                  invalidate;
@@ -254,25 +256,27 @@ module abx_post
   assign dispatch = head_valid && !head_aborted && ((need & ~hit) == '0) && credit_free;
   assign head_pop = head_valid && (head_aborted || dispatch);
 
-  // Fetch a missing line, bias first
-  logic       miss_kind;
-  line_addr_t miss_addr;
+  // Fetch a missing line, bias first. The two kinds are fetched side by side, one line of
+  // each in flight, because a tile's first beat usually misses both and post would
+  // otherwise wait two read latencies a tile.
+  logic       [1:0] miss;
+  logic             miss_kind;
+  line_addr_t       miss_addr;
 
-  assign miss_kind = (need[KIND_BIAS] && !hit[KIND_BIAS]) ? 1'(KIND_BIAS) : 1'(KIND_SCALE);
+  assign miss = need & ~hit & ~fill_wait_r;
+  assign miss_kind = miss[KIND_BIAS] ? 1'(KIND_BIAS) : 1'(KIND_SCALE);
   assign miss_addr = line_addr_t'(VEC_BASE + int'(head.vec_half) * 2 * VEC_LINES +
                                   int'(miss_kind) * VEC_LINES + int'(head_vline));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_busy_r <= 1'b0;
       fill_req_r  <= 1'b0;
       fill_ctx_r  <= '0;
       fill_kind_r <= 1'b0;
       fill_tag_r  <= '0;
       fill_addr_r <= '0;
     end else begin
-      if (!fill_busy_r && head_valid && !head_aborted && (need & ~hit) != '0) begin
-        fill_busy_r <= 1'b1;
+      if (!fill_req_r && head_valid && !head_aborted && miss != '0) begin
         fill_req_r  <= 1'b1;
         fill_ctx_r  <= head.ctx;
         fill_kind_r <= miss_kind;
@@ -282,11 +286,26 @@ module abx_post
       if (fill_take) begin
         fill_req_r <= 1'b0;
       end
+    end
+  end
+
+  // Lines of each kind in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_wait_r     <= '0;
+      fill_wait_ctx_r <= '0;
+    end else begin
       if (fill_rsp) begin
-        fill_busy_r <= 1'b0;
+        fill_wait_r[rsp_kind] <= 1'b0;
+      end
+      if (fill_take) begin
+        fill_wait_r[fill_kind_r]     <= 1'b1;
+        fill_wait_ctx_r[fill_kind_r] <= fill_ctx_r;
       end
     end
   end
+
+  assign rsp_ctx = fill_wait_ctx_r[rsp_kind];
 
   abx_pipe #(
       .WIDTH (1 + WAY_W + CTX_W + VLINE_W + 1),
@@ -314,7 +333,7 @@ module abx_post
           end
         end
       end
-      if (fill_rsp && !i_ctx_abort[fill_ctx_r]) begin
+      if (fill_rsp && !i_ctx_abort[rsp_ctx]) begin
         vec_valid_r[rsp_kind][rsp_way] <= 1'b1;
       end
     end
@@ -740,8 +759,8 @@ module abx_post
       o_err_valid <= 1'b0;
       o_err <= '0;
     end else begin
-      o_err_valid <= fill_rsp && i_sp_rsp.poison && !i_ctx_abort[fill_ctx_r];
-      o_err.ctx <= fill_ctx_r;
+      o_err_valid <= fill_rsp && i_sp_rsp.poison && !i_ctx_abort[rsp_ctx];
+      o_err.ctx <= rsp_ctx;
       o_err.code <= ST_POISON;
       o_err.detail <= '0;
       o_err.addr <= '0;
@@ -768,7 +787,9 @@ module abx_post
     for (int c = 0; c < NUM_CTX; c++) begin
       o_ctx_idle[c] = beats_r[c] == '0 && wq_ctx_r[c] == '0 &&
           !(acc_valid_r && acc_ctx_r == CTX_W'(c)) &&
-          !(fill_busy_r && fill_ctx_r == CTX_W'(c)) &&
+          !(fill_req_r && fill_ctx_r == CTX_W'(c)) &&
+          !(fill_wait_r[0] && fill_wait_ctx_r[0] == CTX_W'(c)) &&
+          !(fill_wait_r[1] && fill_wait_ctx_r[1] == CTX_W'(c)) &&
           !(rb_presented_r && slot_r[rb_slot_r].ctx == CTX_W'(c));
       for (int s = 0; s < 2; s++) begin
         if (slot_state_r[s] == SLOT_FILL && slot_r[s].ctx == CTX_W'(c)) begin
@@ -795,6 +816,10 @@ module abx_post
 
   // Read data arrives exactly SPAD_RD_LAT cycles after the request
   assert property (i_sp_rsp_valid == fill_rsp);
+
+  // One line of each kind in flight, and every response has its request
+  assert property (fill_take |-> !fill_wait_r[fill_kind_r]);
+  assert property (fill_rsp |-> fill_wait_r[rsp_kind]);
 
   // Credits keep the output queue from overflowing
   assert property (out_push |-> out_ready);

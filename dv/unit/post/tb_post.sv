@@ -542,10 +542,13 @@ module tb_post;
     int       tile;
   } paced_beat_t;
 
-  // Memory latency of the store in a paced run. A row block of the small build lasts 256
-  // cycles at its 32-cycle passes, less than the 250 cycles of the shipped builds' rate
-  // targets, and two staging slots could not cover that, so there the store answers sooner.
-  localparam int STORE_LATENCY = (BUILD_NAME == "small") ? 32 : 250;
+  // Memory latency of the store in a paced run, as in the rate targets
+  localparam int STORE_LATENCY = 250;
+
+  // Pass length of a paced run: a K step at one K pair a cycle. The small build's 32-cycle
+  // pass is within a few cycles of post's own time for an 8 x 8 tile with bias and scale (16
+  // beats and a vector fill), which counts as post-bound, so it is paced at one K a cycle.
+  localparam int PACED_PASS = (BUILD_NAME == "small") ? K_STEP : K_STEP / 2;
 
   paced_beat_t paced_q           [$];
   int          paced_tile = -1;
@@ -730,7 +733,7 @@ module tb_post;
       $display("ERROR %s: only %0d of %0d row blocks arrived", name, blocks_checked, count);
       $display(
           "ERROR state: beats %0d head %b need %b hit %b fill %b credit %0d out %b slots %p done %b acc %b wq %0d",
-          beat_q.size(), u_dut.head_valid, u_dut.need, u_dut.hit, u_dut.fill_busy_r, u_dut.credit_r,
+          beat_q.size(), u_dut.head_valid, u_dut.need, u_dut.hit, u_dut.fill_wait_r, u_dut.credit_r,
           u_dut.out_valid, u_dut.slot_state_r, u_dut.slot_done, u_dut.acc_valid_r, u_dut.wq_count);
       $display(
           "ERROR fill: req %b presented %b was_fill %b valid %b kind %b tag %h vtag %p vvalid %b",
@@ -871,8 +874,8 @@ module tb_post;
     report("retried tile completes its row block in order", data_bad + field_bad - bad_before);
   endtask
 
-  // Two super-tiles of full row blocks whose tiles end a pass every K_STEP / 2 cycles, one K
-  // pair a cycle, so every tile must be taken before the next one is ready
+  // Two super-tiles of full row blocks whose tiles end a pass every PACED_PASS cycles, so
+  // every tile must be taken before the next one is ready
   task automatic run_paced();
     int     bad_before;
     int     pass_cycles;
@@ -882,7 +885,7 @@ module tb_post;
     int     tiles;
     paced_beat_t built[$];
     bad_before = data_bad + field_bad;
-    pass_cycles = K_STEP / 2;
+    pass_cycles = PACED_PASS;
     wait_blocks(blocks_sent, "paced tiles");
     paced_store = 1'b1;
     tile_deadline.delete();
@@ -938,7 +941,7 @@ module tb_post;
     end
     $display("  %0d tiles of %0d beats every %0d cycles, %0d late, last beat at worst %0d cycles from the next pass end",
              tiles, ARRAY_ROWS * ARRAY_COLS / POST_LANES, pass_cycles, late, worst);
-    report("tiles every K_STEP / 2 cycles each taken within a pass",
+    report("tiles at pass rate each taken within a pass",
            late + data_bad + field_bad - bad_before);
   endtask
 
