@@ -10,12 +10,12 @@ module abx_array
     input  a_op_t    [ARRAY_ROWS-1:0] i_a,
     input  b_op_t    [ARRAY_COLS-1:0] i_b,
     input  bsum_t                     i_bsum,
-    output drain_t   [ARRAY_ROWS-1:0] o_drain,
+    output drain_t   [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] o_drain,
     output chk_t     [ARRAY_ROWS-1:0] o_chk,
     output arr_err_t                  o_err
 );
 
-  localparam int unsigned DRAIN_LEVELS = or_tree_levels(ARRAY_COLS);
+  localparam int unsigned DRAIN_LEVELS = or_tree_levels(HALF_COLS);
   localparam int unsigned SEQS = 1 << PASS_SEQ_W;
   localparam int unsigned CHECKS = ARRAY_ROWS + ARRAY_COLS + 1;
   localparam int unsigned SEQ_W = PASS_SEQ_W;
@@ -44,7 +44,6 @@ module abx_array
 
   for (genvar r = 0; r < ARRAY_ROWS; r++) begin : g_row
     logic [DRAIN_W-1:0] cell_drain[ARRAY_COLS];
-    logic [DRAIN_W-1:0] row_drain;
 
     assign a_link[r][0] = i_a[r];
 
@@ -72,21 +71,30 @@ module abx_array
         .o_chk  (chk_cell[r])
     );
 
-    // Merge the row drains
-    abx_array_drain #(
-        .N    (ARRAY_COLS),
-        .WIDTH(DRAIN_W)
-    ) u_drain (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_data (cell_drain),
-        .o_data (row_drain)
-    );
+    // Merge the drains of each half row
+    for (genvar h = 0; h < DRAIN_HALVES; h++) begin : g_half
+      logic [DRAIN_W-1:0] half_drain[HALF_COLS];
+      logic [DRAIN_W-1:0] half_out;
 
-    assign o_drain[r].valid     = row_drain[DRAIN_W-1];
-    assign o_drain[r].pass_last = row_drain[DRAIN_W-2];
-    assign o_drain[r].pass_seq  = row_drain[ACC_W+:PASS_SEQ_W];
-    assign o_drain[r].data      = CELL_ACC_W'($signed(row_drain[ACC_W-1:0]));
+      for (genvar c = 0; c < HALF_COLS; c++) begin : g_col
+        assign half_drain[c] = cell_drain[h*HALF_COLS+c];
+      end
+
+      abx_array_drain #(
+          .N    (HALF_COLS),
+          .WIDTH(DRAIN_W)
+      ) u_drain (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_data (half_drain),
+          .o_data (half_out)
+      );
+
+      assign o_drain[r][h].valid     = half_out[DRAIN_W-1];
+      assign o_drain[r][h].pass_last = half_out[DRAIN_W-2];
+      assign o_drain[r][h].pass_seq  = half_out[ACC_W+:PASS_SEQ_W];
+      assign o_drain[r][h].data      = CELL_ACC_W'($signed(half_out[ACC_W-1:0]));
+    end
 
     // Delay the check value to follow the row's last column
     if (DRAIN_LEVELS > 1) begin : g_chk_delay
@@ -189,14 +197,16 @@ module abx_array
   endclocking
   default disable iff (!i_rst_n);
 
-  // One value a cycle per row needs drains of a row one column apart
+  // A half tree takes one drain a cycle, so drains of a half row must fall one column apart
   for (genvar r = 0; r < ARRAY_ROWS; r++) begin : g_assert_row
-    logic [ARRAY_COLS-1:0] draining;
-    for (genvar c = 0; c < ARRAY_COLS; c++) begin : g_col
-      assign draining[c] = g_row[r].cell_drain[c][DRAIN_W-1];
+    for (genvar h = 0; h < DRAIN_HALVES; h++) begin : g_half
+      logic [HALF_COLS-1:0] draining;
+      for (genvar c = 0; c < HALF_COLS; c++) begin : g_col
+        assign draining[c] = g_row[r].g_half[h].half_drain[c][DRAIN_W-1];
+      end
+      assert property ($onehot0(draining))
+      else $error("abx_array: row %0d half %0d drains two cells in one cycle", r, h);
     end
-    assert property ($onehot0(draining))
-    else $error("abx_array: row %0d drains two cells in one cycle", r);
   end
 
   assert property (o_err.valid |-> $past(pending_r) != '0);

@@ -194,7 +194,7 @@ module abx_top
   a_op_t     [ARRAY_ROWS-1:0]       array_a;
   b_op_t     [ARRAY_COLS-1:0]       array_b;
   bsum_t                            array_bsum;
-  drain_t    [ARRAY_ROWS-1:0]       array_drain;
+  drain_t    [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] array_drain;
   chk_t      [ARRAY_ROWS-1:0]       array_chk;
   arr_err_t                         array_err;
   logic                             mx_valid;

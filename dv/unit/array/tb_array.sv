@@ -7,6 +7,8 @@ module tb_array;
 
   localparam int R = ARRAY_ROWS;
   localparam int C = ARRAY_COLS;
+  localparam int H = DRAIN_HALVES;
+  localparam int HC = HALF_COLS;
   localparam int SEQS = 1 << PASS_SEQ_W;
 
   // One slot of the stream before the skew
@@ -60,7 +62,7 @@ module tb_array;
   a_op_t [R-1:0] a_in;
   b_op_t [C-1:0] b_in;
   bsum_t bsum_in;
-  drain_t [R-1:0] drain;
+  drain_t [R-1:0][H-1:0] drain;
   chk_t [R-1:0] chk;
   arr_err_t err;
 
@@ -76,9 +78,10 @@ module tb_array;
   );
 
   slot_t stream[$];
-  result_t exp_drain[R][$];
+  result_t exp_drain[R][H][$];
   result_t exp_chk[R][$];
   int last_index;
+  int tight_gap;
   int passed;
   int failed;
   int mismatches;
@@ -89,7 +92,7 @@ module tb_array;
   bit check_values;
   bit fp_ok;
   int watch_row;
-  event_t row_drains[$];
+  event_t row_drains[H][$];
   event_t row_checks[$];
 
   initial begin
@@ -182,6 +185,7 @@ module tb_array;
     int elems;
     int slots;
     int block_slots;
+    int end_gap;
     longint sums[R][C];
     longint checks[R];
     pair = (fmt == FMT_INT4 || fmt == FMT_MXFP4);
@@ -189,6 +193,7 @@ module tb_array;
     elems = fp ? ((k_len + 31) / 32) * 32 : k_len;
     slots = pair ? (elems + 1) / 2 : elems;
     block_slots = fp ? (pair ? 16 : 32) : slots;
+    end_gap = (tight_gap != 0) ? tight_gap : (fmt == FMT_MXFP4) ? 16 : 32;
     for (int r = 0; r < R; r++) begin
       checks[r] = 0;
       for (int c = 0; c < C; c++) sums[r][c] = 0;
@@ -199,12 +204,11 @@ module tb_array;
       longint hi;
       bit block_last;
       block_last = ((g + 1) % block_slots == 0) || (g == slots - 1);
-      // Gap before every MXFP4 pair, random late-line bubbles
-      if (fmt == FMT_MXFP4) stream.push_back(bubble(fmt, seq));
+      // Add random late-line bubbles
       while ($urandom_range(99) < bubble_pct) stream.push_back(bubble(fmt, seq));
-      // Keep drains of a cell 32 cycles apart
+      // Space the ends of a cell as the feeder does, or as tight as a half tree allows
       if (block_last) begin
-        while (stream.size() - last_index < 32) stream.push_back(bubble(fmt, seq));
+        while (stream.size() - last_index < end_gap) stream.push_back(bubble(fmt, seq));
       end
       s.valid = 1;
       s.first = (g % block_slots == 0);
@@ -228,7 +232,7 @@ module tb_array;
         last_index = stream.size();
         for (int r = 0; r < R; r++) begin
           for (int c = 0; c < C; c++) begin
-            exp_drain[r].push_back('{seq: seq, pass_last: s.pass_last, value: sums[r][c]});
+            exp_drain[r][c/HC].push_back('{seq: seq, pass_last: s.pass_last, value: sums[r][c]});
             sums[r][c] = 0;
           end
           exp_chk[r].push_back('{seq: seq, pass_last: s.pass_last, value: checks[r]});
@@ -376,39 +380,42 @@ module tb_array;
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int r = 0; r < R; r++) begin
-        if (r == watch_row) begin
-          if (drain[r].valid)
-            row_drains.push_back('{cycle, drain[r].pass_seq, drain[r].pass_last,
-                                   longint'($signed(drain[r].data))});
-          if (chk[r].valid)
-            row_checks.push_back('{cycle, chk[r].pass_seq, chk[r].pass_last,
-                                   longint'($signed(chk[r].data))});
-        end else if (drain[r].valid && check_values) begin
-          if (exp_drain[r].size() == 0) begin
-            $display("  row %0d: unexpected drain %0d", r, $signed(drain[r].data));
-            mismatches++;
-          end else begin
-            result_t e;
-            logic signed [CELL_ACC_W-1:0] got;
-            got = drain[r].data;
-            e   = exp_drain[r].pop_front();
-            if (longint'(got) != e.value || drain[r].pass_seq != e.seq ||
-                drain[r].pass_last != e.pass_last) begin
-              if (mismatches < 10)
-                $display(
-                    "  row %0d: drain %0d seq %0d last %0d, expected %0d seq %0d last %0d",
-                    r,
-                    got,
-                    drain[r].pass_seq,
-                    drain[r].pass_last,
-                    e.value,
-                    e.seq,
-                    e.pass_last
-                );
+        for (int h = 0; h < H; h++) begin
+          if (r == watch_row) begin
+            if (drain[r][h].valid)
+              row_drains[h].push_back('{cycle, drain[r][h].pass_seq, drain[r][h].pass_last,
+                                        longint'($signed(drain[r][h].data))});
+          end else if (drain[r][h].valid && check_values) begin
+            if (exp_drain[r][h].size() == 0) begin
+              $display("  row %0d half %0d: unexpected drain %0d", r, h, $signed(drain[r][h].data));
               mismatches++;
+            end else begin
+              result_t e;
+              logic signed [CELL_ACC_W-1:0] got;
+              got = drain[r][h].data;
+              e   = exp_drain[r][h].pop_front();
+              if (longint'(got) != e.value || drain[r][h].pass_seq != e.seq ||
+                  drain[r][h].pass_last != e.pass_last) begin
+                if (mismatches < 10)
+                  $display(
+                      "  row %0d half %0d: drain %0d seq %0d last %0d, expected %0d seq %0d last %0d",
+                      r,
+                      h,
+                      got,
+                      drain[r][h].pass_seq,
+                      drain[r][h].pass_last,
+                      e.value,
+                      e.seq,
+                      e.pass_last
+                  );
+                mismatches++;
+              end
             end
           end
         end
+        if (r == watch_row && chk[r].valid)
+          row_checks.push_back('{cycle, chk[r].pass_seq, chk[r].pass_last,
+                                 longint'($signed(chk[r].data))});
         if (chk[r].valid && check_values && r != watch_row) begin
           if (exp_chk[r].size() == 0) begin
             $display("  row %0d: unexpected check value", r);
@@ -442,6 +449,44 @@ module tb_array;
     end
   end
 
+  // Measure the drain cadence of every cell and of the check column, and count the
+  // cycles in which cells c and c + HALF_COLS drain together
+  int cell_last[R][C];
+  int cell_gap_min;
+  int chk_last[R];
+  int chk_gap_min;
+  int cross_half_pairs;
+
+  for (genvar r = 0; r < R; r++) begin : g_watch_row
+    for (genvar c = 0; c < C; c++) begin : g_watch_col
+      always @(posedge clk) begin
+        if (rst_n && u_dut.g_row[r].cell_drain[c][abx_array_pkg::DRAIN_W-1]) begin
+          if (cycle - cell_last[r][c] < cell_gap_min) cell_gap_min = cycle - cell_last[r][c];
+          cell_last[r][c] = cycle;
+          if (c < HC && u_dut.g_row[r].cell_drain[c+HC][abx_array_pkg::DRAIN_W-1])
+            cross_half_pairs++;
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && chk[r].valid) begin
+        if (cycle - chk_last[r] < chk_gap_min) chk_gap_min = cycle - chk_last[r];
+        chk_last[r] = cycle;
+      end
+    end
+  end
+
+  task automatic clear_cadence();
+    for (int r = 0; r < R; r++) begin
+      chk_last[r] = -100000;
+      for (int c = 0; c < C; c++) cell_last[r][c] = -100000;
+    end
+    cell_gap_min = 100000;
+    chk_gap_min = 100000;
+    cross_half_pairs = 0;
+  endtask
+
   task automatic reset_dut();
     rst_n = 1'b0;
     a_in = '0;
@@ -451,12 +496,14 @@ module tb_array;
     rst_n = 1'b1;
     stream.delete();
     for (int r = 0; r < R; r++) begin
-      exp_drain[r].delete();
+      for (int h = 0; h < H; h++) exp_drain[r][h].delete();
       exp_chk[r].delete();
     end
     last_index = -32;
+    tight_gap = 0;
+    clear_cadence();
     watch_row = -1;
-    row_drains.delete();
+    for (int h = 0; h < H; h++) row_drains[h].delete();
     row_checks.delete();
     error_time.delete();
     error_seq.delete();
@@ -464,117 +511,133 @@ module tb_array;
     for (int s = 0; s < SEQS; s++) errors_seen[s] = 0;
   endtask
 
-  // Invert one tag register bit of a MAC cell (column 0, middle or last) or of a
-  // check cell, between two clock edges
+  // Cells under tag upsets: column 0, both sides of the half boundary and the last column
+  localparam int UPSET_CELLS = 4;
+
+  function automatic int upset_row(input int where, input bit check_cell);
+    if (check_cell) return (where == 0) ? 0 : R - 1;
+    case (where)
+      0: return 0;
+      1, 2: return R / 2;
+      default: return R - 1;
+    endcase
+  endfunction
+
+  function automatic int upset_col(input int where, input bit check_cell);
+    if (check_cell) return C;
+    case (where)
+      0: return 0;
+      1: return HC - 1;
+      2: return HC;
+      default: return C - 1;
+    endcase
+  endfunction
+
+`define TB_FLIP_CELL(ROW, COL) \
+    case (tag) \
+      T_VALID: u_dut.g_row[ROW].g_col[COL].u_cell.valid_r ^= 1'b1; \
+      T_LAST: u_dut.g_row[ROW].g_col[COL].u_cell.last_r ^= 1'b1; \
+      T_PASS_LAST: u_dut.g_row[ROW].g_col[COL].u_cell.pass_last_r ^= 1'b1; \
+      T_SEQ: u_dut.g_row[ROW].g_col[COL].u_cell.seq_r[bit_index%PASS_SEQ_W] ^= 1'b1; \
+      default: u_dut.g_row[ROW].g_col[COL].u_cell.tag_parity_r ^= 1'b1; \
+    endcase
+
+`define TB_FLIP_CHK(ROW) \
+    case (tag) \
+      T_VALID: u_dut.g_row[ROW].u_chk.valid_r[bit_index%2] ^= 1'b1; \
+      T_LAST: u_dut.g_row[ROW].u_chk.last_r[bit_index%2] ^= 1'b1; \
+      T_PASS_LAST: u_dut.g_row[ROW].u_chk.pass_last_r[bit_index%2] ^= 1'b1; \
+      T_SEQ: u_dut.g_row[ROW].u_chk.seq_r[bit_index%2][bit_index/2%PASS_SEQ_W] ^= 1'b1; \
+      default: u_dut.g_row[ROW].u_chk.tag_parity_r[bit_index%2] ^= 1'b1; \
+    endcase
+
+  // Invert one tag register bit of a MAC cell or of a check cell, between two clock edges
   task automatic flip_tag(input int where, input bit check_cell, input tag_e tag, input int bit_index);
     if (check_cell) begin
-      case (where)
-        0: begin
-          case (tag)
-            T_VALID: u_dut.g_row[0].u_chk.valid_r[bit_index%2] ^= 1'b1;
-            T_LAST: u_dut.g_row[0].u_chk.last_r[bit_index%2] ^= 1'b1;
-            T_PASS_LAST: u_dut.g_row[0].u_chk.pass_last_r[bit_index%2] ^= 1'b1;
-            T_SEQ: u_dut.g_row[0].u_chk.seq_r[bit_index%2][bit_index/2%PASS_SEQ_W] ^= 1'b1;
-            default: u_dut.g_row[0].u_chk.tag_parity_r[bit_index%2] ^= 1'b1;
-          endcase
-        end
-        default: begin
-          case (tag)
-            T_VALID: u_dut.g_row[R-1].u_chk.valid_r[bit_index%2] ^= 1'b1;
-            T_LAST: u_dut.g_row[R-1].u_chk.last_r[bit_index%2] ^= 1'b1;
-            T_PASS_LAST: u_dut.g_row[R-1].u_chk.pass_last_r[bit_index%2] ^= 1'b1;
-            T_SEQ: u_dut.g_row[R-1].u_chk.seq_r[bit_index%2][bit_index/2%PASS_SEQ_W] ^= 1'b1;
-            default: u_dut.g_row[R-1].u_chk.tag_parity_r[bit_index%2] ^= 1'b1;
-          endcase
-        end
-      endcase
+      if (where == 0) begin
+        `TB_FLIP_CHK(0)
+      end else begin
+        `TB_FLIP_CHK(R - 1)
+      end
     end else begin
       case (where)
         0: begin
-          case (tag)
-            T_VALID: u_dut.g_row[0].g_col[0].u_cell.valid_r ^= 1'b1;
-            T_LAST: u_dut.g_row[0].g_col[0].u_cell.last_r ^= 1'b1;
-            T_PASS_LAST: u_dut.g_row[0].g_col[0].u_cell.pass_last_r ^= 1'b1;
-            T_SEQ: u_dut.g_row[0].g_col[0].u_cell.seq_r[bit_index%PASS_SEQ_W] ^= 1'b1;
-            default: u_dut.g_row[0].g_col[0].u_cell.tag_parity_r ^= 1'b1;
-          endcase
+          `TB_FLIP_CELL(0, 0)
         end
         1: begin
-          case (tag)
-            T_VALID: u_dut.g_row[R/2].g_col[C/2].u_cell.valid_r ^= 1'b1;
-            T_LAST: u_dut.g_row[R/2].g_col[C/2].u_cell.last_r ^= 1'b1;
-            T_PASS_LAST: u_dut.g_row[R/2].g_col[C/2].u_cell.pass_last_r ^= 1'b1;
-            T_SEQ: u_dut.g_row[R/2].g_col[C/2].u_cell.seq_r[bit_index%PASS_SEQ_W] ^= 1'b1;
-            default: u_dut.g_row[R/2].g_col[C/2].u_cell.tag_parity_r ^= 1'b1;
-          endcase
+          `TB_FLIP_CELL(R / 2, HC - 1)
+        end
+        2: begin
+          `TB_FLIP_CELL(R / 2, HC)
         end
         default: begin
-          case (tag)
-            T_VALID: u_dut.g_row[R-1].g_col[C-1].u_cell.valid_r ^= 1'b1;
-            T_LAST: u_dut.g_row[R-1].g_col[C-1].u_cell.last_r ^= 1'b1;
-            T_PASS_LAST: u_dut.g_row[R-1].g_col[C-1].u_cell.pass_last_r ^= 1'b1;
-            T_SEQ: u_dut.g_row[R-1].g_col[C-1].u_cell.seq_r[bit_index%PASS_SEQ_W] ^= 1'b1;
-            default: u_dut.g_row[R-1].g_col[C-1].u_cell.tag_parity_r ^= 1'b1;
-          endcase
+          `TB_FLIP_CELL(R - 1, C - 1)
         end
       endcase
     end
   endtask
 
-  // Blocks the accumulator lane would take as good: C drains on consecutive cycles
-  // with one tag, and a check value of that tag equal to their sum close by. Each of
-  // them must be a block the row really computed, or the upset went unnoticed.
+  // A run of HALF_COLS drains of one half on consecutive cycles with one tag
+  function automatic bit half_run(input int h, input int i);
+    if (i + HC > row_drains[h].size()) return 0;
+    for (int c = 1; c < HC; c++) begin
+      if (row_drains[h][i+c].cycle != row_drains[h][i].cycle + c ||
+          row_drains[h][i+c].seq != row_drains[h][i].seq ||
+          row_drains[h][i+c].pass_last != row_drains[h][i].pass_last)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Blocks the accumulator lane would take as good: a run in each half, the second half
+  // following the first by HALF_COLS cycles with the same tag, and a check value of that
+  // tag equal to their sum close by. Each of them must be a block the row really
+  // computed, or the upset went unnoticed.
   function automatic int silent_blocks(input longint expected[$], input bit [PASS_SEQ_W-1:0] seqs[$],
                                        input bit lasts[$]);
     int bad;
-    int i;
     bad = 0;
-    i = 0;
-    while (i + C <= row_drains.size()) begin
-      bit run;
-      longint total;
-      bit matched;
-      run = 1;
-      total = 0;
-      for (int c = 0; c < C; c++) begin
-        event_t e;
-        e = row_drains[i+c];
-        if (e.cycle != row_drains[i].cycle + c || e.seq != row_drains[i].seq ||
-            e.pass_last != row_drains[i].pass_last)
-          run = 0;
-        total += e.value;
-      end
-      if (!run) begin
-        i++;
-        continue;
-      end
-      matched = 0;
-      foreach (row_checks[k]) begin
-        if (row_checks[k].cycle >= row_drains[i+C-1].cycle - 4 &&
-            row_checks[k].cycle <= row_drains[i+C-1].cycle + 20 &&
-            row_checks[k].seq == row_drains[i].seq &&
-            row_checks[k].pass_last == row_drains[i].pass_last &&
-            CHK_W'(row_checks[k].value) == CHK_W'(total))
-          matched = 1;
-      end
-      if (matched) begin
+    for (int i = 0; i < row_drains[0].size(); i++) begin
+      if (!half_run(0, i)) continue;
+      for (int j = 0; j < row_drains[1].size(); j++) begin
+        longint total;
+        longint values[C];
+        bit matched;
         bit known;
+        if (row_drains[1][j].cycle != row_drains[0][i].cycle + HC || !half_run(1, j) ||
+            row_drains[1][j].seq != row_drains[0][i].seq ||
+            row_drains[1][j].pass_last != row_drains[0][i].pass_last)
+          continue;
+        total = 0;
+        for (int c = 0; c < C; c++) begin
+          values[c] = (c < HC) ? row_drains[0][i+c].value : row_drains[1][j+c-HC].value;
+          total += values[c];
+        end
+        matched = 0;
+        foreach (row_checks[k]) begin
+          if (row_checks[k].cycle >= row_drains[1][j+HC-1].cycle - 4 &&
+              row_checks[k].cycle <= row_drains[1][j+HC-1].cycle + 20 &&
+              row_checks[k].seq == row_drains[0][i].seq &&
+              row_checks[k].pass_last == row_drains[0][i].pass_last &&
+              CHK_W'(row_checks[k].value) == CHK_W'(total))
+            matched = 1;
+        end
+        if (!matched) continue;
         known = 0;
         for (int b = 0; b + C <= expected.size(); b += C) begin
           bit same;
-          same = seqs[b/C] == row_drains[i].seq && lasts[b/C] == row_drains[i].pass_last;
+          same = seqs[b/C] == row_drains[0][i].seq && lasts[b/C] == row_drains[0][i].pass_last;
           for (int c = 0; c < C; c++) begin
-            if (CELL_ACC_W'(expected[b+c]) != CELL_ACC_W'(row_drains[i+c].value)) same = 0;
+            if (CELL_ACC_W'(expected[b+c]) != CELL_ACC_W'(values[c])) same = 0;
           end
           if (same) known = 1;
         end
         if (!known) begin
           $display("  row %0d: block of seq %0d at cycle %0d passes its check with wrong values",
-                   watch_row, row_drains[i].seq, row_drains[i].cycle);
+                   watch_row, row_drains[0][i].seq, row_drains[0][i].cycle);
           bad++;
         end
       end
-      i += C;
     end
     return bad;
   endfunction
@@ -585,23 +648,27 @@ module tb_array;
     int row;
     int col;
     int upset_at;
-    int blocks;
     longint expected[$];
     bit [PASS_SEQ_W-1:0] seqs[$];
     bit lasts[$];
     int drains_expected;
+    int drains_seen;
     int checks_expected;
-    row = (where == 0) ? 0 : (where == 1 && !check_cell) ? R / 2 : R - 1;
-    col = check_cell ? C : (where == 0) ? 0 : (where == 1) ? C / 2 : C - 1;
+    row = upset_row(where, check_cell);
+    col = upset_col(where, check_cell);
     watch_row = row;
-    foreach (exp_drain[row][i]) expected.push_back(exp_drain[row][i].value);
+    // Rebuild the row's blocks in column order from the two halves
+    for (int b = 0; b < exp_chk[row].size(); b++) begin
+      for (int c = 0; c < C; c++) expected.push_back(exp_drain[row][c/HC][b*HC+c%HC].value);
+    end
     foreach (exp_chk[row][i]) begin
       seqs.push_back(exp_chk[row][i].seq);
       lasts.push_back(exp_chk[row][i].pass_last);
     end
-    drains_expected = exp_drain[row].size();
+    drains_expected = 0;
+    for (int h = 0; h < H; h++) drains_expected += exp_drain[row][h].size();
     checks_expected = exp_chk[row].size();
-    exp_drain[row].delete();
+    for (int h = 0; h < H; h++) exp_drain[row][h].delete();
     exp_chk[row].delete();
 
     // Aim at a slot end as it reaches the cell, or anywhere in the stream
@@ -619,8 +686,10 @@ module tb_array;
       end
     join
 
-    if (row_drains.size() > drains_expected || row_drains.size() + 1 < drains_expected) begin
-      $display("  row %0d: %0d drains, expected %0d or one fewer", row, row_drains.size(),
+    drains_seen = 0;
+    for (int h = 0; h < H; h++) drains_seen += row_drains[h].size();
+    if (drains_seen > drains_expected || drains_seen + 1 < drains_expected) begin
+      $display("  row %0d: %0d drains, expected %0d or one fewer", row, drains_seen,
                drains_expected);
       mismatches++;
     end
@@ -638,7 +707,10 @@ module tb_array;
     leftover = 0;
     error_total = 0;
     for (int r = 0; r < R; r++) begin
-      if (check_values) leftover += exp_drain[r].size() + exp_chk[r].size();
+      if (check_values) begin
+        leftover += exp_chk[r].size();
+        for (int h = 0; h < H; h++) leftover += exp_drain[r][h].size();
+      end
     end
     for (int s = 0; s < SEQS; s++) error_total += errors_seen[s];
     if (leftover != 0) $display("  %0d expected values never drained", leftover);
@@ -699,6 +771,52 @@ module tb_array;
       finish_test($sformatf("format_%s", fmt_in_e'(f)), 0);
     end
 
+    // MXFP4 at one K pair a cycle: every cell and the check column end a block every
+    // 16 cycles, and on the server build cells c and c + 16 drain in the same cycle
+    if (fp_ok) begin
+      int k_values[10] = '{K_STEP, K_STEP, 16, 17, 31, 32, 33, 48, 64, K_STEP};
+      reset_dut();
+      seq = 0;
+      for (int i = 0; i < 10; i++) begin
+        add_pass(FMT_MXFP4, k_values[i], PASS_SEQ_W'(seq), 0);
+        seq++;
+      end
+      run_stream(F_A_DATA, 0);
+      if (cell_gap_min != 16 || chk_gap_min != 16) begin
+        $display("  closest drains of a cell %0d cycles apart, of the check column %0d, expected 16",
+                 cell_gap_min, chk_gap_min);
+        mismatches++;
+      end
+      if (HC == 16 && cross_half_pairs == 0) begin
+        $display("  cells c and c + %0d never drained in the same cycle", HC);
+        mismatches++;
+      end
+      $display("  %0d cycles with drains of cells c and c + %0d together", cross_half_pairs, HC);
+      finish_test("mxfp4_full_rate", 0);
+    end
+
+    // Ends of a cell every HALF_COLS cycles, the closest that a half tree takes, so that
+    // cells c and c + HALF_COLS drain in the same cycle in every build
+    reset_dut();
+    tight_gap = HC;
+    seq = 0;
+    for (int p = 0; p < 24; p++) begin
+      fmt_in_e fmt;
+      fmt = (p % 8 == 7) ? random_format() : (p % 2 == 0) ? FMT_INT8 : FMT_INT4;
+      add_pass(fmt, (p % 3 == 1) ? $urandom_range(1, HC) : (fmt == FMT_INT4) ? 2 * HC : HC,
+               PASS_SEQ_W'(seq), 0);
+      seq++;
+    end
+    run_stream(F_A_DATA, 0);
+    if (cell_gap_min != HC || cross_half_pairs == 0) begin
+      $display("  closest drains of a cell %0d cycles apart (expected %0d), %0d cycles with cells",
+               cell_gap_min, HC, cross_half_pairs);
+      $display("  c and c + %0d draining together (expected some)", HC);
+      mismatches++;
+    end
+    $display("  %0d cycles with drains of cells c and c + %0d together", cross_half_pairs, HC);
+    finish_test("half_row_cadence", 0);
+
     // Reset with sums in flight, then passes from the first cycle after it
     reset_dut();
     for (int p = 0; p < 6; p++)
@@ -735,22 +853,23 @@ module tb_array;
     // Tag upsets in MAC and check cells, away from the parity reports
     check_values = 1;
     for (int k = 0; k < 2; k++) begin
-      for (int u = 0; u < 30; u++) begin
+      for (int u = 0; u < (k ? 2 : UPSET_CELLS) * 10; u++) begin
         tag_e tag;
         int where;
         tag = tag_e'(u % 5);
-        where = (u / 5) % 3;
+        where = (u / 5) % (k ? 2 : UPSET_CELLS);
         reset_dut();
         seq = 0;
         for (int p = 0; p < 8; p++) begin
           fmt_in_e fmt;
-          fmt = (p % 2 == 0) ? FMT_INT8 : random_format();
+          fmt = (p % 2 == 0) ? FMT_INT8 : (p % 4 == 1 && fp_ok) ? FMT_MXFP4 : random_format();
           add_pass(fmt, $urandom_range(1, 3) == 1 ? 32 : $urandom_range(1, 96), PASS_SEQ_W'(seq),
                    $urandom_range(1) ? 0 : 5);
           seq++;
         end
         run_tag_upset(k == 1, where, tag);
-        finish_test($sformatf("tag_upset_%s_%0d_%s", k ? "check" : "cell", where, tag.name()), 0);
+        finish_test($sformatf("tag_upset_%s_r%0d_c%0d_%s", k ? "check" : "cell", upset_row(
+                    where, k == 1), upset_col(where, k == 1), tag.name()), 0);
       end
     end
 
