@@ -5,14 +5,14 @@ module abx_array
   import abx_pkg::*;
   import abx_array_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  a_op_t    [ARRAY_ROWS-1:0] i_a,
-    input  b_op_t    [ARRAY_COLS-1:0] i_b,
-    input  bsum_t                     i_bsum,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  a_op_t    [ARRAY_ROWS-1:0]                   i_a,
+    input  b_op_t    [ARRAY_COLS-1:0]                   i_b,
+    input  bsum_t                                       i_bsum,
     output drain_t   [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] o_drain,
-    output chk_t     [ARRAY_ROWS-1:0] o_chk,
-    output arr_err_t                  o_err
+    output chk_t     [ARRAY_ROWS-1:0]                   o_chk,
+    output arr_err_t                                    o_err
 );
 
   localparam int unsigned DRAIN_LEVELS = or_tree_levels(HALF_COLS);
