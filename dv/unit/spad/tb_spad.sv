@@ -4,9 +4,12 @@ module tb_spad;
   import abx_cfg_pkg::*;
   import abx_pkg::*;
 
-  // Read latency and the longest wait of a request, in cycles
+  // Read latency and the longest wait of a request, in cycles. A request that has waited
+  // AGE_LIMIT cycles is urgent, and then loses at most one cycle to each port of higher
+  // priority and LAT cycles to one scrub read's hold and write-back.
   localparam int LAT = SPAD_RD_LAT;
-  localparam int WAIT_BOUND = 25;
+  localparam int AGE_LIMIT = 16;
+  localparam int WAIT_BOUND = AGE_LIMIT + LAT + SP_PORTS - 1;
   localparam int HOT_LINES = 48;
   localparam int NEVER = 32'h7fff_ffff;
 
@@ -268,10 +271,15 @@ module tb_spad;
         column = (step / (K_STEP / 4)) % B_PITCH_NT;
         r.addr = line_addr_t'(B_BASE + row * B_PITCH_NT + column);
       end
+      SP_FEED_MX: begin
+        r.addr = line_addr_t'(MX_BASE + step % (MX_HALF_LINES > 0 ? MX_HALF_LINES : 1));
+      end
       SP_ACC: begin
-        row    = (step / 2) % (ARRAY_ROWS * PSUM_ROW_LINES);
-        r.addr = line_addr_t'(PSUM_BASE + row);
-        r.we   = step[0];
+        r.addr = line_addr_t'(PSUM_BASE + step % PSUM_TILE_LINES);
+        r.we   = 1'b1;
+      end
+      SP_ACC_PRE: begin
+        r.addr = line_addr_t'(PSUM_BASE + PSUM_TILE_LINES + step % PSUM_TILE_LINES);
       end
       SP_POST: begin
         row    = step % ARRAY_ROWS;
@@ -480,7 +488,9 @@ module tb_spad;
               M_CONFLICT: next = gen_conflict();
               default: next = gen_hold(port);
             endcase
-            if (mode != M_HOLD || port == SP_RDMA || port == SP_FEED_A) begin
+            // Integer-only builds have no scale lines to read
+            if ((mode != M_HOLD || port == SP_RDMA || port == SP_FEED_A) &&
+                (mode != M_STREAM || port != SP_FEED_MX || FP_ENABLE)) begin
               req_valid[port] <= 1'b1;
               req[port] <= next;
             end
@@ -866,7 +876,7 @@ module tb_spad;
         ));
   endtask
 
-  // All six ports at once against the model, with scrubbing and upsets
+  // Every port at once against the model, with scrubbing and upsets
   task automatic test_random(int cycles);
     int start;
     mode = M_RANDOM;
@@ -888,28 +898,40 @@ module tb_spad;
     phase_result("random traffic on all ports against the model");
   endtask
 
-  // Sustained bandwidth of the access pattern of a pass
+  // Sustained bandwidth of the access pattern of a pass: the feeder reads A, B and scale
+  // lines while the accumulator writes back one tile and preloads the next
   task automatic test_stream(int cycles);
     int  start;
+    int  worst;
     real rate;
     real feeder;
+    real scales;
     mode = M_STREAM;
     strict_corr = 1'b0;
     valid_percent = 100;
     clear_stats();
     start = cycle;
     repeat (cycles) @(posedge clk);
+    worst = 0;
     for (int port = 0; port < SP_PORTS; port++) begin
-      $display("INFO pass pattern port %0d: %0.2f lines a cycle", port,
-               real'(accepted[port]) / real'(cycle - start));
+      $display("INFO pass pattern port %0d: %0.2f lines a cycle, worst wait %0d cycles", port,
+               real'(accepted[port]) / real'(cycle - start), wait_max[port]);
+      if (wait_max[port] > worst) worst = wait_max[port];
     end
     rate   = real'(total_accepted()) / real'(cycle - start);
     feeder = real'(accepted[SP_FEED_A] + accepted[SP_FEED_B]) / real'(cycle - start);
     $display("INFO pass pattern total: %0.2f lines a cycle", rate);
     stop_traffic();
     check(feeder >= 1.5, $sformatf("feeder ports get %0.2f lines a cycle (need 1.5)", feeder));
-    check(rate - feeder >= 1.5, $sformatf(
-          "other ports get %0.2f lines a cycle (need 1.5)", rate - feeder));
+    scales = real'(accepted[SP_FEED_MX]) / real'(cycle - start);
+    check(rate - feeder - scales >= 1.5, $sformatf(
+          "ports other than the feeder get %0.2f lines a cycle (need 1.5)", rate - feeder - scales));
+    check(accepted[SP_ACC] != 0 && accepted[SP_ACC_PRE] != 0 &&
+          (accepted[SP_FEED_MX] != 0) == FP_ENABLE, $sformatf(
+          "writeback, preload and scale reads are served (%0d, %0d, %0d lines)",
+          accepted[SP_ACC], accepted[SP_ACC_PRE], accepted[SP_FEED_MX]));
+    check(worst <= WAIT_BOUND, $sformatf(
+          "pass pattern worst wait %0d is within the bound of %0d cycles", worst, WAIT_BOUND));
     phase_result("pass access pattern data");
   endtask
 
