@@ -13,6 +13,7 @@ rtl/lib/abx_pipe.sv
 rtl/lib/abx_secded_enc.sv
 rtl/lib/abx_secded_dec.sv
 rtl/lib/abx_vote.sv
+rtl/lib/abx_vote_fifo.sv
 rtl/acc/abx_acc_fp_pkg.sv
 rtl/acc/abx_acc_pkg.sv
 rtl/array/abx_array_pkg.sv
@@ -24,6 +25,7 @@ rtl/wdma/abx_wdma_pkg.sv
 rtl/acc/abx_acc.sv
 rtl/acc/abx_acc_cvt.sv
 rtl/acc/abx_acc_stash.sv
+rtl/acc/abx_acc_half.sv
 rtl/acc/abx_acc_fp_add.sv
 rtl/acc/abx_acc_lane.sv
 rtl/array/abx_array.sv

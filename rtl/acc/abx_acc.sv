@@ -13,7 +13,7 @@ module abx_acc
     input  logic                      i_feed_ready,
     input  logic                      i_skip_valid,
     input  logic     [PASS_SEQ_W-1:0] i_skip_seq,
-    input  drain_t   [ARRAY_ROWS-1:0] i_drain,
+    input  drain_t   [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] i_drain,
     input  chk_t     [ARRAY_ROWS-1:0] i_chk,
     input  arr_err_t                  i_arr_err,
     input  logic                      i_mx_valid,
@@ -23,6 +23,11 @@ module abx_acc
     output sp_req_t                   o_sp_req,
     input  logic                      i_sp_rsp_valid,
     input  sp_rsp_t                   i_sp_rsp,
+    output logic                      o_pre_valid,
+    input  logic                      i_pre_ready,
+    output sp_req_t                   o_pre_req,
+    input  logic                      i_pre_rsp_valid,
+    input  sp_rsp_t                   i_pre_rsp,
     output logic                      o_pass_done_valid,
     output logic     [ PASS_ID_W-1:0] o_pass_done_id,
     output logic                      o_pass_done_bad,
@@ -77,10 +82,10 @@ module abx_acc
     logic [ROW_W:0]        rd_row;
     logic                  row_valid;
     logic                  out_presented;
-    logic                  sp_presented;
-    logic                  sp_was_wb;
-    logic [ROW_W-1:0]      sp_row;
-    logic [LINE_IDX_W-1:0] sp_line;
+    logic                  wb_presented;
+    logic                  pre_presented;
+    logic [ROW_W-1:0]      pre_held_row;
+    logic [LINE_IDX_W-1:0] pre_held_line;
   } walk_t;
 
   // Preload control, voted
@@ -90,6 +95,14 @@ module abx_acc
     logic      ready;
     slot_idx_t slot;
   } pre_t;
+
+  // The pass a preload loads for, voted. An FP pass is preloaded before it is accepted,
+  // while its slot may still write back or stream the pass before it.
+  typedef struct packed {
+    ctx_t                 ctx;
+    logic [TILE_W-1:0]    tile;
+    logic [ROW_W:0]       rows;
+  } pre_pass_t;
 
   // Preload row sum control, voted
   typedef struct packed {
@@ -117,8 +130,8 @@ module abx_acc
   logic       [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_done;
   logic       [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_bad;
   entry_t     [ARRAY_ROWS-1:0][    SLOTS-1:0][ARRAY_COLS-1:0] lane_buf;
-  logic       [ARRAY_ROWS-1:0][COL_IDX_W-1:0]                 lane_col;
-  logic       [ARRAY_ROWS-1:0][ MX_PTR_W-1:0]                 lane_mx_ptr;
+  logic       [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0][COL_IDX_W-1:0] lane_col;
+  logic       [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0][ MX_PTR_W-1:0] lane_mx_ptr;
   logic       [     SLOTS-1:0]                                all_done;
   logic       [     SLOTS-1:0]                                all_done_nxt;
   logic       [     SLOTS-1:0]                                any_bad;
@@ -127,6 +140,9 @@ module abx_acc
   // Preload
   pre_t                                                       pre;
   pre_t                                                       pre_nxt;
+  pre_pass_t                                                  pre_pass;
+  pre_pass_t                                                  pre_pass_nxt;
+  logic                                                       rsp_aborted;
   logic                                                       early_need;
   logic                                                       early_start;
   logic       [     SLOTS-1:0]                                lane_pre_begin;
@@ -177,8 +193,8 @@ module abx_acc
   logic       [  MX_DEPTH-1:0]                                mx_valid_r;
   logic       [  MX_PTR_W-1:0]                                mx_wr_r;
   logic       [  MX_PTR_W-1:0]                                mx_free_r;
-  col_scale_t [ARRAY_ROWS-1:0]                                col_chain;
-  col_scale_t [ARRAY_ROWS-1:1]                                col_chain_r;
+  col_scale_t [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0]              col_chain;
+  col_scale_t [ARRAY_ROWS-1:1][DRAIN_HALVES-1:0]              col_chain_r;
 
   // Pass done and errors
   logic                                                       done_fire;
@@ -210,7 +226,9 @@ module abx_acc
   assign early_need = i_pass_valid && is_fp(
       i_pass.fmt
   ) && !i_pass.first_k && !i_ctx_abort[i_pass.ctx];
-  assign early_start = early_need && ctl.state[ctl.next] == SL_FREE && !pre.active && !pre.ready;
+  assign early_start = early_need && !pre.active && !pre.ready &&
+      (ctl.state[ctl.next] == SL_FREE || (ctl.head == ctl.next &&
+      (ctl.state[ctl.next] == SL_WRITE || ctl.state[ctl.next] == SL_STREAM)));
 
   // Accept a pass into the next slot when no preload is under way
   assign o_pass_ready = i_rst_n && ctl.state[ctl.next] == SL_FREE && !pre.active &&
@@ -312,7 +330,7 @@ module abx_acc
       mx_wr_r <= '0;
       mx_free_r <= '0;
     end else begin
-      if (lane_mx_ptr[ARRAY_ROWS-1] != mx_free_r) begin
+      if (lane_mx_ptr[ARRAY_ROWS-1][DRAIN_HALVES-1] != mx_free_r) begin
         mx_valid_r[mx_free_r] <= 1'b0;
         mx_free_r <= mx_free_r + 1'b1;
       end
@@ -329,11 +347,14 @@ module abx_acc
     end
   end
 
-  // Send column scales down the lanes one row a cycle, in step with the drain skew
-  assign col_chain[0].valid = mx_valid_r[lane_mx_ptr[0]];
-  assign col_chain[0].col   = lane_col[0];
-  assign col_chain[0].scale = mx_r[lane_mx_ptr[0]].scale_b[lane_col[0]];
-  assign col_chain[0].nan   = mx_r[lane_mx_ptr[0]].nan_b[lane_col[0]];
+  // Send column scales of each half down the lanes one row a cycle, in step with the drain
+  // skew. The last lane's second half is the last to use a record.
+  for (genvar h = 0; h < DRAIN_HALVES; h++) begin : g_chain_head
+    assign col_chain[0][h].valid = mx_valid_r[lane_mx_ptr[0][h]];
+    assign col_chain[0][h].col   = lane_col[0][h];
+    assign col_chain[0][h].scale = mx_r[lane_mx_ptr[0][h]].scale_b[lane_col[0][h]];
+    assign col_chain[0][h].nan   = mx_r[lane_mx_ptr[0][h]].nan_b[lane_col[0][h]];
+  end
 
   for (genvar r = 1; r < ARRAY_ROWS; r++) begin : g_chain
     always_ff @(posedge i_clk) begin
@@ -352,7 +373,7 @@ module abx_acc
     pre_line = '0;
     pre_row  = '0;
     for (int h = ROW_LINES - 1; h >= 0; h--) begin
-      if (pre_row_r[h] < pass[pre.slot].rows &&
+      if (pre_row_r[h] < pre_pass.rows &&
           (!pre_more || int'(pre_row_r[h]) + h * LINE_VALS <= int'(pre_row) + int'(pre_line) * LINE_VALS)) begin
         pre_more = 1'b1;
         pre_line = LINE_IDX_W'(h);
@@ -361,40 +382,49 @@ module abx_acc
     end
   end
 
-  assign pre_req = pre.active && pre_more && !slot_aborted[pre.slot] && !ctl.pre_bad[pre.slot];
-  assign wb_req  = ctl.state[ctl.head] == SL_WRITE && walk.row_valid && !slot_aborted[ctl.head];
+  // A preload into a slot that still writes back or streams its last pass follows that
+  // walk row by row: a row is read only after the walk has taken it into its register.
+  // An early preload runs before its pass is accepted, so the abort of the slot's last
+  // pass does not stop it.
+  logic pre_row_free;
+  logic pre_stop;
 
-  // Hold a presented request; otherwise preload reads go before writeback. A presented
+  assign pre_row_free = !(head_out && ctl.head == pre.slot) || pre_row < walk.rd_row ||
+      pre_row >= pass[ctl.head].rows;
+  assign pre_stop = !pre.early && slot_aborted[pre.slot];
+  assign pre_req = pre.active && pre_more && pre_row_free && !pre_stop && !ctl.pre_bad[pre.slot];
+  assign wb_req = ctl.state[ctl.head] == SL_WRITE && walk.row_valid && !slot_aborted[ctl.head];
+
+  // Write back on one port and preload on the other, so both run at once. A presented
   // preload read keeps its row and line in the voted walk, so an upset line counter cannot
   // change a request that waits.
-  logic sp_use_wb;
-
-  assign sp_use_wb = walk.sp_presented ? walk.sp_was_wb : !pre_req;
-  assign pre_req_row = walk.sp_presented ? walk.sp_row : pre_row[ROW_W-1:0];
-  assign pre_req_line = walk.sp_presented ? walk.sp_line : pre_line;
-  assign o_sp_valid = walk.sp_presented || (sp_use_wb ? wb_req : pre_req);
-  assign pre_take = o_sp_valid && i_sp_ready && !sp_use_wb;
-  assign wb_take = o_sp_valid && i_sp_ready && sp_use_wb;
+  assign pre_req_row = walk.pre_presented ? walk.pre_held_row : pre_row[ROW_W-1:0];
+  assign pre_req_line = walk.pre_presented ? walk.pre_held_line : pre_line;
+  assign o_sp_valid = walk.wb_presented || wb_req;
+  assign o_pre_valid = walk.pre_presented || pre_req;
+  assign wb_take = o_sp_valid && i_sp_ready;
+  assign pre_take = o_pre_valid && i_pre_ready;
 
   always_comb begin
     o_sp_req = '0;
-    if (sp_use_wb) begin
-      o_sp_req.we = 1'b1;
-      o_sp_req.cw_en = '1;
-      o_sp_req.addr = psum_line(pass[ctl.head].tile, walk.wb_row[ROW_W-1:0], walk.wb_line);
-      for (int v = 0; v < LINE_VALS; v++) begin
-        o_sp_req.wdata[32*v+:32] = row_r[int'(walk.wb_line)*LINE_VALS+v][31:0];
-      end
-    end else begin
-      o_sp_req.addr = psum_line(pass[pre.slot].tile, pre_req_row, pre_req_line);
+    o_sp_req.we = 1'b1;
+    o_sp_req.cw_en = '1;
+    o_sp_req.addr = psum_line(pass[ctl.head].tile, walk.wb_row[ROW_W-1:0], walk.wb_line);
+    for (int v = 0; v < LINE_VALS; v++) begin
+      o_sp_req.wdata[32*v+:32] = row_r[int'(walk.wb_line)*LINE_VALS+v][31:0];
     end
+  end
+
+  always_comb begin
+    o_pre_req = '0;
+    o_pre_req.addr = psum_line(pre_pass.tile, pre_req_row, pre_req_line);
   end
 
 
   // Walk the preload; an aborted preload stops and frees the lanes
   logic pre_issue_done;
 
-  assign pre_issue_done = !pre_more || slot_aborted[pre.slot] || ctl.pre_bad[pre.slot];
+  assign pre_issue_done = !pre_more || pre_stop || ctl.pre_bad[pre.slot];
 
   logic pre_begin;
 
@@ -410,7 +440,7 @@ module abx_acc
       pre_nxt.early  = early_start;
       pre_nxt.slot   = ctl.next;
     end else if (pre.active) begin
-      if (pre_issue_done && !walk.sp_presented && pre_out_r == '0 && !pre_take) begin
+      if (pre_issue_done && !walk.pre_presented && pre_out_r == '0 && !pre_take) begin
         pre_nxt.active = 1'b0;
         pre_nxt.ready  = pre.early;
       end
@@ -424,6 +454,18 @@ module abx_acc
       .i_rst_n(i_rst_n),
       .i_d    (pre_nxt),
       .o_q    (pre)
+  );
+
+  assign pre_pass_nxt = pre_begin ? '{ctx: i_pass.ctx, tile: i_pass.tile, rows: i_pass.rows} :
+      pre_pass;
+
+  abx_vote #(
+      .WIDTH($bits(pre_pass_t))
+  ) u_pre_pass (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (pre_pass_nxt),
+      .o_q    (pre_pass)
   );
 
   // Count requests per line and reads outstanding. An outstanding count that differs from
@@ -465,7 +507,7 @@ module abx_acc
 
   always_comb begin
     lane_release = '0;
-    if (pre.active && slot_aborted[pre.slot]) begin
+    if (pre.active && pre_stop) begin
       lane_release[pre.slot] = 1'b1;
     end
     for (int s = 0; s < SLOTS; s++) begin
@@ -508,8 +550,9 @@ module abx_acc
 
   assign pre_out_bad = pre_out_r != pre_out_held;
 
-  assign rsp_write = rsp_expect && !slot_aborted[rsp_slot] && !ctl.pre_bad[rsp_slot];
-  assign rsp_data = i_sp_rsp.rdata;
+  assign rsp_aborted = !pre.early && slot_aborted[rsp_slot];
+  assign rsp_write = rsp_expect && !rsp_aborted && !ctl.pre_bad[rsp_slot];
+  assign rsp_data = i_pre_rsp.rdata;
 
   // Sum each preloaded line for the check after the fold
   always_comb begin
@@ -641,11 +684,11 @@ module abx_acc
   always_comb begin
     walk_nxt = walk;
     walk_nxt.out_presented = o_out_valid && !i_out_ready;
-    walk_nxt.sp_presented = o_sp_valid && !i_sp_ready;
-    walk_nxt.sp_was_wb = sp_use_wb;
-    if (!walk.sp_presented) begin
-      walk_nxt.sp_row  = pre_row[ROW_W-1:0];
-      walk_nxt.sp_line = pre_line;
+    walk_nxt.wb_presented = o_sp_valid && !i_sp_ready;
+    walk_nxt.pre_presented = o_pre_valid && !i_pre_ready;
+    if (!walk.pre_presented) begin
+      walk_nxt.pre_held_row  = pre_row[ROW_W-1:0];
+      walk_nxt.pre_held_line = pre_line;
     end
 
     if (!head_out) begin
@@ -719,18 +762,20 @@ module abx_acc
           (ctl.state[s] == SL_RUN || ctl.state[s] == SL_SETTLE)) begin
         ctl_nxt.arr_bad[s] = 1'b1;
       end
-      if (rsp_expect && rsp_slot == slot_idx_t'(s) && i_sp_rsp.poison) begin
+      if (rsp_expect && rsp_slot == slot_idx_t'(s) && i_pre_rsp.poison) begin
         ctl_nxt.failed[s] = 1'b1;
       end
       if (pre_count_bad && pre.slot == slot_idx_t'(s)) begin
         ctl_nxt.pre_bad[s] = 1'b1;
       end
+      // An early preload may begin while the slot still writes back its last pass, which
+      // no longer looks at these flags
+      if (lane_pre_begin[s]) begin
+        ctl_nxt.failed[s]  = 1'b0;
+        ctl_nxt.pre_bad[s] = 1'b0;
+      end
       unique case (ctl.state[s])
         SL_FREE: begin
-          if (lane_pre_begin[s]) begin
-            ctl_nxt.failed[s]  = 1'b0;
-            ctl_nxt.pre_bad[s] = 1'b0;
-          end
           if (lane_start[s]) begin
             ctl_nxt.state[s] = SL_RUN;
             ctl_nxt.arr_bad[s] = 1'b0;
@@ -768,7 +813,7 @@ module abx_acc
           end
         end
         SL_WRITE: begin
-          if ((wb_take && wb_last) || (slot_aborted[s] && !walk.sp_presented)) begin
+          if ((wb_take && wb_last) || (slot_aborted[s] && !walk.wb_presented)) begin
             ctl_nxt.state[s] = SL_DONE;
           end
         end
@@ -823,7 +868,7 @@ module abx_acc
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_pass
-    assign pass_nxt[s] = (lane_start[s] || lane_pre_begin[s]) ? pass_in : pass[s];
+    assign pass_nxt[s] = lane_start[s] ? pass_in : pass[s];
 
     abx_vote #(
         .WIDTH($bits(slot_pass_t))
@@ -857,17 +902,20 @@ module abx_acc
 
   assign o_cnt_cksum = cksum_pending_r != '0;
 
-  // Report poisoned preloads and tile-buffer parity at writeback, once a pass
-  logic      [SLOTS-1:0] poison_hit;
+  // Report a poisoned preload once a preload, against the pass it loads for, and tile-buffer
+  // parity at writeback once a pass
+  logic                  poison_want;
+  logic                  pre_err_sent_r;
   slot_idx_t             err_pick;
   logic                  err_valid_r;
   job_err_t              err_r;
 
+  assign poison_want = rsp_expect && i_pre_rsp.poison && !rsp_aborted && !pre_err_sent_r;
+
   always_comb begin
     err_pick = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      poison_hit[s] = rsp_expect && rsp_slot == slot_idx_t'(s) && i_sp_rsp.poison;
-      err_want[s]   = (poison_hit[s] || parity_hit[s]) && !err_sent_r[s] && !slot_aborted[s];
+      err_want[s] = parity_hit[s] && !err_sent_r[s] && !slot_aborted[s];
       if (err_want[s]) begin
         err_pick = slot_idx_t'(s);
       end
@@ -877,20 +925,31 @@ module abx_acc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_sent_r <= '0;
+      pre_err_sent_r <= 1'b0;
       err_valid_r <= 1'b0;
       err_r <= '0;
     end else begin
-      err_valid_r <= err_want != '0;
-      if (err_want != '0) begin
-        err_r.ctx <= pass[err_pick].ctx;
-        err_r.code <= poison_hit[err_pick] ? ST_POISON : ST_CHECKSUM;
-        err_r.detail <= poison_hit[err_pick] ? 8'd0 : CSUM_DETAIL_PARITY;
+      err_valid_r <= poison_want || err_want != '0;
+      if (poison_want) begin
+        err_r.ctx <= pre_pass.ctx;
+        err_r.code <= ST_POISON;
+        err_r.detail <= 8'd0;
         err_r.addr <= '0;
+      end else if (err_want != '0) begin
+        err_r.ctx <= pass[err_pick].ctx;
+        err_r.code <= ST_CHECKSUM;
+        err_r.detail <= CSUM_DETAIL_PARITY;
+        err_r.addr <= '0;
+      end
+      if (pre_begin) begin
+        pre_err_sent_r <= 1'b0;
+      end else if (poison_want) begin
+        pre_err_sent_r <= 1'b1;
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (lane_start[s]) begin
           err_sent_r[s] <= 1'b0;
-        end else if (err_want[s] && err_pick == slot_idx_t'(s)) begin
+        end else if (err_want[s] && !poison_want && err_pick == slot_idx_t'(s)) begin
           err_sent_r[s] <= 1'b1;
         end
       end
@@ -910,12 +969,12 @@ module abx_acc
     end
   end
 
-  // Only poison and data of a response are used, only lane 0 starts the column chain, and
-  // the operand fields of a pass are the feeder's
+  // Writes get no response, only poison and data of a preload response are used, only lane 0
+  // starts the column chains, and the operand fields of a pass are the feeder's
   logic unused;
   assign unused = ^{
-    i_sp_rsp_valid,
-    i_sp_rsp.corrected,
+    i_sp_rsp,
+    i_pre_rsp.corrected,
     lane_col[ARRAY_ROWS-1:1],
     i_pass.trans_a,
     i_pass.trans_b,
@@ -935,8 +994,15 @@ module abx_acc
   assert property (o_sp_valid && !i_sp_ready |=> o_sp_valid && $stable(o_sp_req));
   assert property (o_out_valid && !i_out_ready |=> o_out_valid && $stable(o_out));
 
-  // Read data arrives exactly SPAD_RD_LAT cycles after its request
-  assert property (i_sp_rsp_valid == rsp_expect);
+  // Read data arrives exactly SPAD_RD_LAT cycles after its request, and writes are not answered
+  assert property (i_pre_rsp_valid == rsp_expect);
+  assert property (!i_sp_rsp_valid);
+  assert property (o_pre_valid && !i_pre_ready |=> o_pre_valid && $stable(o_pre_req));
+
+  // A preload into a slot that still gives out its last pass stays behind that walk
+  assert property (pre_take && head_out && ctl.head == pre.slot && !walk.pre_presented |->
+                   (ROW_W + 1)'(pre_req_row) < walk.rd_row ||
+                   (ROW_W + 1)'(pre_req_row) >= pass[ctl.head].rows);
 
   // MX records never overrun the queue
   assert property (i_mx_valid |-> !mx_valid_r[mx_wr_r])
@@ -944,7 +1010,8 @@ module abx_acc
 
   // A preloaded FP pass starts with every partial sum in its tile buffer
   assert property (accept && pre.ready |-> !pre.active && pre.slot == ctl.next);
-  assert property (pre.ready |-> ctl.state[ctl.next] == SL_FREE);
+  assert property (pre.ready |-> ctl.state[ctl.next] == SL_FREE || ctl.state[ctl.next] == SL_WRITE ||
+                   ctl.state[ctl.next] == SL_STREAM || ctl.state[ctl.next] == SL_DONE);
 
   // Passes finish in order, one at a time
   logic other_done;

@@ -10,8 +10,9 @@ package abx_acc_fp_pkg;
   localparam logic [31:0] FP32_NAN = 32'h7fc0_0000;
   localparam logic [30:0] FP32_INF = 31'h7f80_0000;
 
-  // Adder latency in cycles
+  // Adder and converter latencies in cycles
   localparam int unsigned FP_ADD_LAT = 4;
+  localparam int unsigned FP_CVT_LAT = 4;
 
   typedef logic [FP_W-1:0] fp32_t;
   typedef logic signed [EXP_W-1:0] fp_exp_t;

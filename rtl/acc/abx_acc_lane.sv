@@ -4,261 +4,224 @@ module abx_acc_lane
   import abx_cfg_pkg::*;
   import abx_pkg::*;
   import abx_acc_pkg::*;
-  import abx_acc_fp_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  lane_slot_t [     SLOTS-1:0]                 i_slot,
-    input  logic       [     SLOTS-1:0]                 i_start,
-    input  logic                                        i_start_loaded,
-    input  logic                                        i_start_keep,
-    input  logic       [     SLOTS-1:0]                 i_pre_begin,
-    input  logic       [     SLOTS-1:0]                 i_release_loads,
-    input  logic                                        i_pre_valid,
-    input  logic       [    SLOT_W-1:0]                 i_pre_slot,
-    input  logic       [LINE_IDX_W-1:0]                 i_pre_line,
-    input  logic       [ LINE_VALS-1:0][          31:0] i_pre_data,
-    input  logic                                        i_pre_sum_valid,
-    input  logic       [    SLOT_W-1:0]                 i_pre_sum_slot,
-    input  logic       [          31:0]                 i_pre_sum,
-    input  drain_t                                      i_drain,
-    input  chk_t                                        i_chk,
-    input  col_scale_t                                  i_col_scale,
-    input  row_scale_t [  MX_DEPTH-1:0]                 i_row_scale,
-    output logic       [ COL_IDX_W-1:0]                 o_col,
-    output logic       [  MX_PTR_W-1:0]                 o_mx_ptr,
-    output logic       [     SLOTS-1:0]                 o_done,
-    output logic       [     SLOTS-1:0]                 o_bad,
-    output entry_t     [     SLOTS-1:0][ARRAY_COLS-1:0] o_buf
+    input  logic                                                         i_clk,
+    input  logic                                                         i_rst_n,
+    input  lane_slot_t [       SLOTS-1:0]                                i_slot,
+    input  logic       [       SLOTS-1:0]                                i_start,
+    input  logic                                                         i_start_loaded,
+    input  logic                                                         i_start_keep,
+    input  logic       [       SLOTS-1:0]                                i_pre_begin,
+    input  logic       [       SLOTS-1:0]                                i_release_loads,
+    input  logic                                                         i_pre_valid,
+    input  logic       [      SLOT_W-1:0]                                i_pre_slot,
+    input  logic       [  LINE_IDX_W-1:0]                                i_pre_line,
+    input  logic       [   LINE_VALS-1:0][          31:0]                i_pre_data,
+    input  logic                                                         i_pre_sum_valid,
+    input  logic       [      SLOT_W-1:0]                                i_pre_sum_slot,
+    input  logic       [            31:0]                                i_pre_sum,
+    input  drain_t     [DRAIN_HALVES-1:0]                                i_drain,
+    input  chk_t                                                         i_chk,
+    input  col_scale_t [DRAIN_HALVES-1:0]                                i_col_scale,
+    input  row_scale_t [    MX_DEPTH-1:0]                                i_row_scale,
+    output logic       [DRAIN_HALVES-1:0][ COL_IDX_W-1:0]                o_col,
+    output logic       [DRAIN_HALVES-1:0][  MX_PTR_W-1:0]                o_mx_ptr,
+    output logic       [       SLOTS-1:0]                                o_done,
+    output logic       [       SLOTS-1:0]                                o_bad,
+    output entry_t     [       SLOTS-1:0][ARRAY_COLS-1:0]                o_buf
 );
 
-  localparam int unsigned FOLD_LAT = FP_ENABLE ? FP_ADD_LAT : 1;
-  localparam int unsigned CVT_LAT = FP_ENABLE ? 3 : 0;
-  localparam int unsigned STASH_W = COL_IDX_W + 32 + 1;
-  localparam int unsigned FLIGHT_W = $clog2(STASH_DEPTH + CVT_LAT + FOLD_LAT + 4);
   localparam int unsigned PEND_W = 3;
   localparam int unsigned CHK_WAIT = 15;
-  localparam int unsigned LINE_SHIFT = $clog2(LINE_VALS);
-  localparam logic [COL_IDX_W-1:0] LAST_COL = COL_IDX_W'(ARRAY_COLS - 1);
+  localparam int unsigned HALF_IDX_W = (HALF_COLS > 1) ? $clog2(HALF_COLS) : 1;
+  localparam logic [HALF_IDX_W-1:0] LAST_COL = HALF_IDX_W'(HALF_COLS - 1);
 
-  // Tile buffer line holding a column
-  function automatic logic [LINE_IDX_W-1:0] line_of(logic [COL_IDX_W-1:0] col);
-    return LINE_IDX_W'({1'b0, col} >> LINE_SHIFT);
-  endfunction
+  // The second half ends a block HALF_COLS cycles after the first, and two cycles more are
+  // allowed before the first half's sum goes on alone
+  localparam int unsigned HALF_WAIT = HALF_COLS + 1;
+  localparam int unsigned HALF_WAIT_W = $clog2(HALF_WAIT + 1);
 
-  // Tile buffers
-  entry_t [             SLOTS-1:0][ARRAY_COLS-1:0] buf_r;
-  logic   [             SLOTS-1:0][ ROW_LINES-1:0] loaded;
+  if (DRAIN_HALVES != 2) begin : g_check_halves
+    $error("abx_acc_lane pairs exactly two drain halves");
+  end
 
   // Per-slot progress
-  logic   [             SLOTS-1:0]                 arrived;
-  logic   [             SLOTS-1:0]                 bad_r;
-  logic   [             SLOTS-1:0][   BLOCK_W-1:0] blocks_r;
-  logic   [             SLOTS-1:0][  FLIGHT_W-1:0] flight;
-  logic   [             SLOTS-1:0][    PEND_W-1:0] sum_pend;
-  logic   [             SLOTS-1:0][          31:0] pre_sum_r;
-  logic   [             SLOTS-1:0][          31:0] chk_value_r;
-  logic   [             SLOTS-1:0]                 verified_r;
-  logic   [             SLOTS-1:0]                 bad_set;
-  logic   [             SLOTS-1:0]                 arrived_set;
-  logic   [             SLOTS-1:0]                 flight_inc;
-  logic   [             SLOTS-1:0]                 flight_dec;
+  logic   [SLOTS-1:0][ROW_LINES-1:0] loaded;
+  logic   [SLOTS-1:0]                bad_r;
+  logic   [SLOTS-1:0][   PEND_W-1:0] sum_pend;
+  logic   [SLOTS-1:0][         31:0] pre_sum_r;
+  logic   [SLOTS-1:0][         31:0] chk_value_r;
+  logic   [SLOTS-1:0]                verified_r;
+  logic   [SLOTS-1:0]                bad_set;
 
-  // Arrival side
-  drain_t                                          drain_r;
-  chk_t                                            chk_r;
-  logic   [            SLOT_W-1:0]                 cur_r;
-  logic   [         COL_IDX_W-1:0]                 col_r;
-  logic   [            SLOT_W-1:0]                 block_owner;
-  logic                                            block_owned;
-  logic   [        PASS_SEQ_W-1:0]                 block_seq_r;
-  logic                                            block_last_r;
-  logic   [             CHK_W-1:0]                 row_sum_r;
-  logic   [          MX_PTR_W-1:0]                 mx_ptr_r;
+  // Fold paths, one per half row
+  logic   [DRAIN_HALVES-1:0]                                half_sum_valid;
+  logic   [DRAIN_HALVES-1:0][     CHK_W-1:0]                half_sum;
+  logic   [DRAIN_HALVES-1:0][    SLOT_W-1:0]                half_owner;
+  logic   [DRAIN_HALVES-1:0][PASS_SEQ_W-1:0]                half_seq;
+  logic   [DRAIN_HALVES-1:0]                                half_last;
+  logic   [DRAIN_HALVES-1:0][    SLOT_W-1:0]                half_cur;
+  logic   [DRAIN_HALVES-1:0][     SLOTS-1:0]                half_arrived;
+  logic   [DRAIN_HALVES-1:0][     SLOTS-1:0]                half_settled;
+  logic   [DRAIN_HALVES-1:0][     SLOTS-1:0]                half_bad_set;
+  entry_t [DRAIN_HALVES-1:0][     SLOTS-1:0][HALF_COLS-1:0] half_buf;
 
-  // Check value pairing
-  logic                                            sum_hold_valid_r;
-  logic   [             CHK_W-1:0]                 sum_hold_r;
-  logic   [            SLOT_W-1:0]                 sum_hold_owner_r;
-  logic                                            sum_hold_last_r;
-  logic   [        PASS_SEQ_W-1:0]                 sum_hold_seq_r;
-  logic   [$clog2(CHK_WAIT+1)-1:0]                 sum_wait_r;
-  logic                                            chk_hold_valid_r;
-  chk_t                                            chk_hold_r;
+  for (genvar h = 0; h < DRAIN_HALVES; h++) begin : g_half
+    abx_acc_half #(
+        .COL_BASE(h * HALF_COLS)
+    ) u_half (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_slot      (i_slot),
+        .i_start     (i_start),
+        .i_start_keep(i_start_keep),
+        .i_loaded    (loaded),
+        .i_pre_valid (i_pre_valid),
+        .i_pre_slot  (i_pre_slot),
+        .i_pre_line  (i_pre_line),
+        .i_pre_data  (i_pre_data),
+        .i_drain     (i_drain[h]),
+        .i_col_scale (i_col_scale[h]),
+        .i_row_scale (i_row_scale),
+        .o_col       (o_col[h]),
+        .o_mx_ptr    (o_mx_ptr[h]),
+        .o_cur       (half_cur[h]),
+        .o_sum_valid (half_sum_valid[h]),
+        .o_sum       (half_sum[h]),
+        .o_sum_owner (half_owner[h]),
+        .o_sum_seq   (half_seq[h]),
+        .o_sum_last  (half_last[h]),
+        .o_arrived   (half_arrived[h]),
+        .o_settled   (half_settled[h]),
+        .o_bad_set   (half_bad_set[h]),
+        .o_buf       (half_buf[h])
+    );
+  end
 
-  // Register the drain and the check value
+  // Register the check value
+  chk_t chk_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drain_r <= '0;
-      chk_r   <= '0;
+      chk_r <= '0;
     end else begin
-      drain_r <= i_drain;
-      chk_r   <= i_chk;
+      chk_r <= i_chk;
     end
   end
 
-  assign o_col = col_r;
-  assign o_mx_ptr = mx_ptr_r;
+  // Hold the first half's block sum until the second half ends the same block. A sum that
+  // finds no partner still goes on to meet its check value, and its pass goes bad.
+  logic                   first_valid_r;
+  logic [      CHK_W-1:0] first_sum_r;
+  logic [     SLOT_W-1:0] first_owner_r;
+  logic [ PASS_SEQ_W-1:0] first_seq_r;
+  logic                   first_last_r;
+  logic [HALF_WAIT_W-1:0] first_wait_r;
+  logic                   first_timeout;
+  logic                   first_evict;
+  logic                   halves_differ;
+  logic                   join_valid;
+  logic [      CHK_W-1:0] join_sum;
+  logic [     SLOT_W-1:0] join_owner;
+  logic [ PASS_SEQ_W-1:0] join_seq;
+  logic                   join_last;
 
-  // Find the slot that owns a block at its first column
-  logic                  block_start;
-  logic                  block_end;
-  logic                  gap;
-  logic                  fill;
-  logic                  abandon;
-  logic                  filled_r;
-  logic [    SLOT_W-1:0] owner;
-  logic                  owned;
-  logic                  switch_pass;
-  logic [     SLOTS-1:0] passed_over;
-  logic                  owner_fp;
-  logic [PASS_SEQ_W-1:0] value_seq;
-  logic [   BLOCK_W-1:0] blocks_next;
-  logic                  pass_end;
-  logic                  skip_pass;
-  logic                  claim;
-  logic [     CHK_W-1:0] row_sum_next;
+  assign first_timeout = first_valid_r && first_wait_r == HALF_WAIT_W'(HALF_WAIT);
+  assign first_evict = first_valid_r && !half_sum_valid[1] && (half_sum_valid[0] || first_timeout);
+  assign halves_differ = first_owner_r != half_owner[1] || first_seq_r != half_seq[1] ||
+      first_last_r != half_last[1];
 
-  // The first drain missing inside a block, which a cell with broken tags leaves out,
-  // stands in for its column, so the block still ends one column a cycle after it began.
-  // A second gap abandons the block, because a lone stray drain is no block at all.
-  assign block_start = drain_r.valid && col_r == '0;
-  assign gap = !drain_r.valid && col_r != '0;
-  assign fill = gap && !filled_r;
-  assign abandon = gap && filled_r;
-  assign block_end = (drain_r.valid || fill) && col_r == LAST_COL;
-  assign value_seq = drain_r.pass_seq;
+  assign join_valid = half_sum_valid[1] || first_evict;
+  assign join_owner = half_sum_valid[1] ? half_owner[1] : first_owner_r;
+  assign join_seq = half_sum_valid[1] ? half_seq[1] : first_seq_r;
+  assign join_last = half_sum_valid[1] ? half_last[1] : first_last_r;
 
-  // Slots are started in pass order, so a block that belongs to a later slot than the
-  // current one means the passes in between lost their drains.
   always_comb begin
-    logic [SLOT_W-1:0] candidate;
-    logic [ SLOTS-1:0] earlier;
-    owner = block_owner;
-    owned = block_owned;
-    switch_pass = 1'b0;
-    passed_over = '0;
-    candidate = cur_r;
-    earlier = '0;
-    if (block_start) begin
-      owner = cur_r;
-      owned = 1'b0;
-      for (int d = 0; d < SLOTS; d++) begin
-        if (!owned && i_slot[candidate].active && !arrived[candidate] &&
-            i_slot[candidate].seq == value_seq) begin
-          owner = candidate;
-          owned = 1'b1;
-          switch_pass = d != 0;
-          passed_over = earlier;
-        end
-        earlier[candidate] = 1'b1;
-        candidate = slot_after(candidate);
-      end
+    join_sum = first_sum_r;
+    if (half_sum_valid[1]) begin
+      join_sum = half_sum[1] + (first_valid_r ? first_sum_r : '0);
     end
   end
 
-  assign owner_fp = FP_ENABLE && i_slot[owner].is_fp;
-  assign blocks_next = blocks_r[owner] + 1'b1;
-  assign pass_end = block_end && owned &&
-      (blocks_next == i_slot[owner].blocks || (block_start ? drain_r.pass_last : block_last_r));
-  assign row_sum_next = (block_start ? '0 : row_sum_r) + (drain_r.valid ? CHK_W'($signed(
-      drain_r.data
-  )) : '0);
-
-  // An integer block that no slot owns ends the current pass as a bad one, since its tags
-  // were upset on the way and no other block of that pass will come
-  assign claim = block_end && !owned && i_slot[owner].active && !i_slot[owner].is_fp &&
-      !i_slot[owner].skipped && !arrived[owner];
-
-  // Step past a pass the feeder dropped, since no drain of it will come
-  assign skip_pass = !block_start && i_slot[cur_r].active && i_slot[cur_r].skipped &&
-      !arrived[cur_r];
-
-  // Walk columns and blocks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_r <= '0;
-      col_r <= '0;
-      block_seq_r <= '0;
-      block_last_r <= 1'b0;
-      row_sum_r <= '0;
-      mx_ptr_r <= '0;
-      filled_r <= 1'b0;
+      first_valid_r <= 1'b0;
+      first_sum_r <= '0;
+      first_owner_r <= '0;
+      first_seq_r <= '0;
+      first_last_r <= 1'b0;
+      first_wait_r <= '0;
     end else begin
-      if (block_start) begin
-        block_seq_r  <= drain_r.pass_seq;
-        block_last_r <= drain_r.pass_last;
-        if (switch_pass) begin
-          cur_r <= owner;
+      if (half_sum_valid[0]) begin
+        first_valid_r <= 1'b1;
+        first_sum_r <= half_sum[0];
+        first_owner_r <= half_owner[0];
+        first_seq_r <= half_seq[0];
+        first_last_r <= half_last[0];
+        first_wait_r <= '0;
+      end else begin
+        if (half_sum_valid[1] || first_timeout) begin
+          first_valid_r <= 1'b0;
         end
-      end
-      if (drain_r.valid || fill) begin
-        row_sum_r <= row_sum_next;
-        col_r <= block_end ? '0 : col_r + 1'b1;
-      end else if (abandon) begin
-        col_r <= '0;
-      end
-      if (block_end || abandon) begin
-        filled_r <= 1'b0;
-      end else if (fill) begin
-        filled_r <= 1'b1;
-      end
-      if ((block_end || abandon) && owner_fp) begin
-        mx_ptr_r <= mx_ptr_r + 1'b1;
-      end
-      if (skip_pass) begin
-        cur_r <= slot_after(cur_r);
-      end
-      if (pass_end || claim) begin
-        cur_r <= slot_after(owner);
+        if (first_valid_r && !first_timeout) begin
+          first_wait_r <= first_wait_r + 1'b1;
+        end
       end
     end
   end
 
-  // Keep the owner of the block under way, voted, since values of a block given to the wrong
-  // slot leave the right one waiting
-  abx_vote #(
-      .WIDTH(SLOT_W + 1)
-  ) u_owner (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    ({owner, owned}),
-      .o_q    ({block_owner, block_owned})
-  );
+  // Register the row sum of both halves, so the add stays apart from the compare
+  logic                  sum_in_valid;
+  logic [     CHK_W-1:0] sum_in_r;
+  logic [    SLOT_W-1:0] sum_in_owner_r;
+  logic [PASS_SEQ_W-1:0] sum_in_seq_r;
+  logic                  sum_in_last_r;
 
-  // Flag broken blocks, stray blocks and tags that change inside a block
-  logic tag_mismatch;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_in_valid <= 1'b0;
+    end else begin
+      sum_in_valid <= join_valid;
+    end
+  end
 
-  assign tag_mismatch = drain_r.valid && !block_start &&
-      (drain_r.pass_seq != block_seq_r || drain_r.pass_last != block_last_r);
+  always_ff @(posedge i_clk) begin
+    if (join_valid) begin
+      sum_in_r       <= join_sum;
+      sum_in_owner_r <= join_owner;
+      sum_in_seq_r   <= join_seq;
+      sum_in_last_r  <= join_last;
+    end
+  end
 
   // Pair each block's row sum with the check value of that block
-  logic                  sum_in_valid;
-  logic                  chk_in_valid;
-  logic                  pair;
-  logic [     CHK_W-1:0] pair_sum;
-  logic [    SLOT_W-1:0] pair_owner;
-  logic [PASS_SEQ_W-1:0] pair_seq;
-  logic                  pair_last;
-  chk_t                  pair_chk;
-  logic                  sum_mismatch;
-  logic                  sum_orphan;
-  logic [    SLOT_W-1:0] sum_bad_slot;
-  logic                  chk_orphan;
-  logic                  sum_timeout;
-  logic [PASS_SEQ_W-1:0] block_seq_now;
-  logic                  block_last_now;
+  logic                          sum_hold_valid_r;
+  logic [             CHK_W-1:0] sum_hold_r;
+  logic [            SLOT_W-1:0] sum_hold_owner_r;
+  logic                          sum_hold_last_r;
+  logic [        PASS_SEQ_W-1:0] sum_hold_seq_r;
+  logic [$clog2(CHK_WAIT+1)-1:0] sum_wait_r;
+  logic                          chk_hold_valid_r;
+  chk_t                          chk_hold_r;
+  logic                          chk_in_valid;
+  logic                          pair;
+  logic [             CHK_W-1:0] pair_sum;
+  logic [            SLOT_W-1:0] pair_owner;
+  logic [        PASS_SEQ_W-1:0] pair_seq;
+  logic                          pair_last;
+  chk_t                          pair_chk;
+  logic                          sum_mismatch;
+  logic                          sum_orphan;
+  logic [            SLOT_W-1:0] sum_bad_slot;
+  logic                          chk_orphan;
+  logic                          sum_timeout;
 
-  assign block_seq_now = block_start ? drain_r.pass_seq : block_seq_r;
-  assign block_last_now = block_start ? drain_r.pass_last : block_last_r;
-
-  assign sum_in_valid = block_end && (owned || claim);
   assign chk_in_valid = chk_r.valid;
   assign pair = (sum_hold_valid_r || sum_in_valid) && (chk_hold_valid_r || chk_in_valid);
-  assign pair_sum = sum_hold_valid_r ? sum_hold_r : row_sum_next;
-  assign pair_owner = sum_hold_valid_r ? sum_hold_owner_r : owner;
-  assign pair_seq = sum_hold_valid_r ? sum_hold_seq_r : block_seq_now;
-  assign pair_last = sum_hold_valid_r ? sum_hold_last_r : block_last_now;
+  assign pair_sum = sum_hold_valid_r ? sum_hold_r : sum_in_r;
+  assign pair_owner = sum_hold_valid_r ? sum_hold_owner_r : sum_in_owner_r;
+  assign pair_seq = sum_hold_valid_r ? sum_hold_seq_r : sum_in_seq_r;
+  assign pair_last = sum_hold_valid_r ? sum_hold_last_r : sum_in_last_r;
   assign pair_chk = chk_hold_valid_r ? chk_hold_r : chk_r;
   assign sum_mismatch = pair && (pair_sum != pair_chk.data || pair_seq != pair_chk.pass_seq ||
                                  pair_last != pair_chk.pass_last);
@@ -287,10 +250,10 @@ module abx_acc_lane
         chk_hold_valid_r <= chk_hold_valid_r || chk_in_valid;
       end
       if (sum_in_valid) begin
-        sum_hold_r <= row_sum_next;
-        sum_hold_owner_r <= owner;
-        sum_hold_last_r <= block_last_now;
-        sum_hold_seq_r <= block_seq_now;
+        sum_hold_r <= sum_in_r;
+        sum_hold_owner_r <= sum_in_owner_r;
+        sum_hold_last_r <= sum_in_last_r;
+        sum_hold_seq_r <= sum_in_seq_r;
       end
       if (chk_in_valid) begin
         chk_hold_r <= chk_r;
@@ -318,301 +281,36 @@ module abx_acc_lane
     end
   end
 
-  // Scale the FP block sum by its E8M0 scales
-  row_scale_t row_scale;
-  logic       mx_mismatch;
-
-  assign row_scale = i_row_scale[mx_ptr_r];
-  assign mx_mismatch = drain_r.valid && owned && owner_fp &&
-      (!row_scale.valid || !i_col_scale.valid || i_col_scale.col != col_r ||
-       row_scale.seq != drain_r.pass_seq || row_scale.pass_last != drain_r.pass_last);
-
-  // Convert, then queue the values that wait for their partial sum
-  logic                             cvt_in;
-  logic                             cvt_valid;
-  logic [               SLOT_W-1:0] cvt_slot;
-  logic [            COL_IDX_W-1:0] cvt_col;
-  logic [                     31:0] cvt_value;
-  logic                             stash_ready;
-  logic                             stash_overflow;
-  logic                             stash_valid;
-  logic                             stash_pop;
-  logic [$clog2(STASH_DEPTH+1)-1:0] stash_count;
-  logic [              STASH_W-1:0] stash_head;
-  logic [               SLOT_W-1:0] head_slot;
-  logic [            COL_IDX_W-1:0] head_col;
-  logic [                     31:0] head_value;
-  logic                             head_parity;
-
-  assign cvt_in = drain_r.valid && owned;
-
-  if (FP_ENABLE) begin : g_cvt
-    localparam int unsigned CTL_W = 1 + SLOT_W + COL_IDX_W;
-    logic    [     31:0] tag_out;
-    logic    [CTL_W-1:0] ctl_out;
-    fp32_t               fp_value;
-    fp_exp_t             exponent;
-    logic                value_nan;
-
-    assign exponent = fp_exp_t'(row_scale.scale) + fp_exp_t'(i_col_scale.scale) -
-        fp_exp_t'(254) - fp_exp_t'(i_slot[owner].mxfp4 ? MXFP4_UNIT : E4M3_UNIT);
-    assign value_nan = row_scale.nan || i_col_scale.nan || row_scale.scale == 8'hff ||
-        i_col_scale.scale == 8'hff;
-
-    abx_acc_cvt #(
-        .IN_W (CELL_ACC_W),
-        .TAG_W(32),
-        .CTL_W(CTL_W)
-    ) u_cvt (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_valid   (cvt_in),
-        .i_value   (drain_r.data),
-        .i_exponent(exponent),
-        .i_nan     (value_nan),
-        .i_tag     (drain_r.data[31:0]),
-        .i_ctl     ({owner_fp, owner, col_r}),
-        .o_valid   (cvt_valid),
-        .o_value   (fp_value),
-        .o_tag     (tag_out),
-        .o_ctl     (ctl_out)
-    );
-
-    assign cvt_slot  = ctl_out[COL_IDX_W+:SLOT_W];
-    assign cvt_col   = ctl_out[COL_IDX_W-1:0];
-    assign cvt_value = ctl_out[CTL_W-1] ? fp_value : tag_out;
-  end else begin : g_int
-    // Integer-only builds carry no MX scales
-    logic unused_scales;
-    assign unused_scales = ^{row_scale.scale, row_scale.nan, i_col_scale.scale, i_col_scale.nan};
-
-    assign cvt_valid = cvt_in;
-    assign cvt_slot = owner;
-    assign cvt_col = col_r;
-    assign cvt_value = drain_r.data[31:0];
-  end
-
-  assign stash_overflow = cvt_valid && !stash_ready;
-
-  // Give each entry even parity over its column and value. The check waits for the fold
-  // stage, so the parity tree stays off the pop decision.
-  abx_acc_stash #(
-      .DEPTH (STASH_DEPTH),
-      .SLOT_W(SLOT_W),
-      .WIDTH (STASH_W)
-  ) u_stash (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(cvt_valid),
-      .o_ready(stash_ready),
-      .i_slot (cvt_slot),
-      .i_data ({cvt_col, cvt_value, ^{cvt_col, cvt_value}}),
-      .o_valid(stash_valid),
-      .i_ready(stash_pop),
-      .o_slot (head_slot),
-      .o_data (stash_head),
-      .o_count(stash_count)
-  );
-
-  assign head_col    = stash_head[33+:COL_IDX_W];
-  assign head_value  = stash_head[32:1];
-  assign head_parity = stash_head[0];
-
-  // Fold a value once its line is loaded and no fold of that entry is in flight
-  logic [    FOLD_LAT:0]                hazard_valid_r;
-  logic [    FOLD_LAT:0][   SLOT_W-1:0] hazard_slot_r;
-  logic [    FOLD_LAT:0][COL_IDX_W-1:0] hazard_col_r;
-  logic                                 hazard;
-  logic [LINE_IDX_W-1:0]                head_line;
-
-  assign head_line = line_of(head_col);
-
-  always_comb begin
-    hazard = 1'b0;
-    for (int i = 0; i <= FOLD_LAT; i++) begin
-      if (hazard_valid_r[i] && hazard_slot_r[i] == head_slot && hazard_col_r[i] == head_col) begin
-        hazard = 1'b1;
-      end
-    end
-  end
-
-  assign stash_pop = stash_valid && loaded[head_slot][head_line] && !hazard;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hazard_valid_r <= '0;
-      hazard_slot_r  <= '0;
-      hazard_col_r   <= '0;
-    end else begin
-      hazard_valid_r <= {hazard_valid_r[FOLD_LAT-1:0], stash_pop};
-      hazard_slot_r  <= {hazard_slot_r[FOLD_LAT-1:0], head_slot};
-      hazard_col_r   <= {hazard_col_r[FOLD_LAT-1:0], head_col};
-    end
-  end
-
-  // Read the partial sum. The fold's valid flag, slot and column are voted, because a
-  // value added to the wrong column leaves the row sum that the check compares unchanged.
-  typedef struct packed {
-    logic                 valid;
-    logic                 fp;
-    logic [SLOT_W-1:0]    slot;
-    logic [COL_IDX_W-1:0] col;
-  } fold_ctl_t;
-
-  fold_ctl_t        fold;
-  fold_ctl_t        fold_nxt;
-  entry_t           fold_old_r;
-  logic      [31:0] fold_value_r;
-  logic             fold_value_parity_r;
-  logic             fold_parity_bad;
-  logic             fold_stash_bad;
-
-  always_comb begin
-    fold_nxt = fold;
-    fold_nxt.valid = stash_pop;
-    if (stash_pop) begin
-      fold_nxt.fp   = FP_ENABLE && i_slot[head_slot].is_fp;
-      fold_nxt.slot = head_slot;
-      fold_nxt.col  = head_col;
-    end
-  end
-
-  abx_vote #(
-      .WIDTH($bits(fold_ctl_t))
-  ) u_fold (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (fold_nxt),
-      .o_q    (fold)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (stash_pop) begin
-      fold_old_r          <= buf_r[head_slot][head_col];
-      fold_value_r        <= head_value;
-      fold_value_parity_r <= head_parity;
-    end
-  end
-
-  // Check the partial sum read from the tile buffer, and the stash entry with its column.
-  // A bad stash entry still folds, into whatever column it names, and its pass goes bad.
-  assign fold_parity_bad = fold.valid && entry_bad(fold_old_r);
-  assign fold_stash_bad  = fold.valid && ^{fold.col, fold_value_r, fold_value_parity_r};
-
-  // Add: INT32 with wrap-around, or FP32 to nearest even
-  localparam int unsigned FOLD_TAG_W = SLOT_W + COL_IDX_W;
-  logic                                   int_valid;
-  logic  [FOLD_TAG_W-1:0]                 int_tag;
-  logic  [          31:0]                 int_sum;
-  logic                                   fp_valid;
-  logic  [FOLD_TAG_W-1:0]                 fp_tag;
-  fp32_t                                  fp_sum;
-  logic                                   write_valid;
-  logic  [    SLOT_W-1:0]                 write_slot;
-  logic  [ COL_IDX_W-1:0]                 write_col;
-  logic  [          31:0]                 write_value;
-
-  // Delay the integer sum to the FP adder's latency; valid flags and tags are voted
-  logic  [    FOLD_LAT:0]                 int_stage_valid;
-  logic  [    FOLD_LAT:0][FOLD_TAG_W-1:0] int_stage_tag;
-  logic  [    FOLD_LAT:0][          31:0] int_stage_sum;
-
-  assign int_stage_valid[0] = fold.valid && !fold.fp;
-  assign int_stage_tag[0]   = {fold.slot, fold.col};
-  assign int_stage_sum[0]   = fold_old_r[31:0] + fold_value_r;
-
-  for (genvar i = 1; i <= FOLD_LAT; i++) begin : g_int_add
-    logic [31:0] sum_r;
-
-    abx_vote #(
-        .WIDTH(1 + FOLD_TAG_W)
-    ) u_ctl (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_d({int_stage_valid[i-1], int_stage_valid[i-1] ? int_stage_tag[i-1] : int_stage_tag[i]}),
-        .o_q({int_stage_valid[i], int_stage_tag[i]})
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (int_stage_valid[i-1]) begin
-        sum_r <= int_stage_sum[i-1];
-      end
-    end
-
-    assign int_stage_sum[i] = sum_r;
-  end
-
-  assign int_valid = int_stage_valid[FOLD_LAT];
-  assign int_tag   = int_stage_tag[FOLD_LAT];
-  assign int_sum   = int_stage_sum[FOLD_LAT];
-
-  if (FP_ENABLE) begin : g_fp_add
-    abx_acc_fp_add #(
-        .TAG_W(FOLD_TAG_W)
-    ) u_fp_add (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(fold.valid && fold.fp),
-        .i_a    (fold_old_r[31:0]),
-        .i_b    (fold_value_r),
-        .i_tag  ({fold.slot, fold.col}),
-        .o_valid(fp_valid),
-        .o_sum  (fp_sum),
-        .o_tag  (fp_tag)
-    );
-  end else begin : g_no_fp
-    assign fp_valid = 1'b0;
-    assign fp_tag   = '0;
-    assign fp_sum   = '0;
-  end
-
-  assign write_valid = int_valid || fp_valid;
-  assign write_slot  = fp_valid ? fp_tag[COL_IDX_W+:SLOT_W] : int_tag[COL_IDX_W+:SLOT_W];
-  assign write_col   = fp_valid ? fp_tag[COL_IDX_W-1:0] : int_tag[COL_IDX_W-1:0];
-  assign write_value = fp_valid ? fp_sum : int_sum;
-
-  // Count values from the drain until they are written back or dropped
-  always_comb begin
-    flight_inc = '0;
-    flight_dec = '0;
-    if (cvt_in) begin
-      flight_inc[owner] = 1'b1;
-    end
-    if (stash_overflow) begin
-      flight_dec[cvt_slot] = 1'b1;
-    end
-    if (write_valid) begin
-      flight_dec[write_slot] = 1'b1;
-    end
-  end
-
   // Check the new partial sums of an integer pass against the check value
   typedef struct packed {
-    logic                 busy;
-    logic                 read;
-    logic [SLOT_W-1:0]    slot;
-    logic [COL_IDX_W-1:0] col;
-    logic                 entry_valid;
-    logic                 entry_last;
+    logic                  busy;
+    logic                  read;
+    logic [SLOT_W-1:0]     slot;
+    logic [HALF_IDX_W-1:0] col;
+    logic                  entry_valid;
+    logic                  entry_last;
+    logic                  check;
   } verify_ctl_t;
 
-  verify_ctl_t              verify;
-  verify_ctl_t              verify_nxt;
-  entry_t                   verify_entry_r;
-  logic        [      31:0] verify_sum_r;
-  logic        [ SLOTS-1:0] fold_done;
-  logic        [ SLOTS-1:0] verify_want;
-  logic                     verify_start;
-  logic        [SLOT_W-1:0] verify_pick;
-  logic                     verify_last;
-  logic                     verify_parity_bad;
-  logic                     verify_mismatch;
-  logic        [      31:0] verify_total;
+  verify_ctl_t                                  verify;
+  verify_ctl_t                                  verify_nxt;
+  entry_t      [DRAIN_HALVES-1:0]               verify_entry_r;
+  logic        [DRAIN_HALVES-1:0][        31:0] verify_sum_r;
+  logic        [       SLOTS-1:0]               fold_done;
+  logic        [       SLOTS-1:0]               verify_want;
+  logic                                         verify_start;
+  logic        [      SLOT_W-1:0]               verify_pick;
+  logic                                         verify_last;
+  logic                                         verify_parity_bad;
+  logic                                         verify_mismatch;
 
   always_comb begin
     verify_pick = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      fold_done[s] = i_slot[s].active && arrived[s] && flight[s] == '0 &&
+      fold_done[s] = i_slot[s].active && half_arrived[0][s] && half_arrived[1][s] &&
+          half_settled[0][s] && half_settled[1][s] &&
+          !(first_valid_r && first_owner_r == SLOT_W'(s)) &&
+          !(sum_in_valid && sum_in_owner_r == SLOT_W'(s)) &&
           !(sum_hold_valid_r && sum_hold_owner_r == SLOT_W'(s));
       verify_want[s] = fold_done[s] && !i_slot[s].is_fp && !i_slot[s].skipped &&
           !verified_r[s] && (&loaded[s]) && sum_pend[s] == '0;
@@ -622,19 +320,21 @@ module abx_acc_lane
     end
   end
 
-  // Read one entry a cycle into a register, then sum it, so the buffer read stays off the adders
+  // Read one entry of each half a cycle into registers and sum each half, then compare the
+  // two sums a cycle later, so the buffer reads stay off the adders
   assign verify_start = !verify.busy && (verify_want != '0);
   assign verify_last = verify.entry_valid && verify.entry_last;
-  assign verify_parity_bad = verify.entry_valid && entry_bad(verify_entry_r);
-  assign verify_total = verify_sum_r + verify_entry_r[31:0];
-  assign verify_mismatch = verify_last &&
-      verify_total != pre_sum_r[verify.slot] + chk_value_r[verify.slot];
+  assign verify_parity_bad = verify.entry_valid &&
+      (entry_bad(verify_entry_r[0]) || entry_bad(verify_entry_r[1]));
+  assign verify_mismatch = verify.check &&
+      verify_sum_r[0] + verify_sum_r[1] != pre_sum_r[verify.slot] + chk_value_r[verify.slot];
 
   // The walk is voted, since a lost last entry would leave the slot waiting for ever
   always_comb begin
     verify_nxt = verify;
     verify_nxt.entry_valid = verify.read;
     verify_nxt.entry_last = verify.col == LAST_COL;
+    verify_nxt.check = verify_last;
     if (verify_start) begin
       verify_nxt.busy = 1'b1;
       verify_nxt.read = 1'b1;
@@ -647,7 +347,7 @@ module abx_acc_lane
           verify_nxt.read = 1'b0;
         end
       end
-      if (verify_last) begin
+      if (verify.check) begin
         verify_nxt.busy = 1'b0;
       end
     end
@@ -662,119 +362,79 @@ module abx_acc_lane
       .o_q    (verify)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      verify_sum_r <= '0;
-    end else if (verify_start) begin
-      verify_sum_r <= '0;
-    end else if (verify.entry_valid) begin
-      verify_sum_r <= verify_total;
+  for (genvar h = 0; h < DRAIN_HALVES; h++) begin : g_verify
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        verify_sum_r[h] <= '0;
+      end else if (verify_start) begin
+        verify_sum_r[h] <= '0;
+      end else if (verify.entry_valid) begin
+        verify_sum_r[h] <= verify_sum_r[h] + verify_entry_r[h][31:0];
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (verify.read) begin
-      verify_entry_r <= buf_r[verify.slot][verify.col];
+    always_ff @(posedge i_clk) begin
+      if (verify.read) begin
+        verify_entry_r[h] <= half_buf[h][verify.slot][verify.col];
+      end
     end
   end
 
   // Collect the reasons a pass goes bad
   always_comb begin
-    bad_set = '0;
-    arrived_set = '0;
-    if (block_start && !owned && i_slot[cur_r].active) begin
-      bad_set[cur_r] = 1'b1;
+    bad_set = half_bad_set[0] | half_bad_set[1];
+    if (half_sum_valid[1] && (!first_valid_r || halves_differ)) begin
+      bad_set[half_owner[1]] = 1'b1;
     end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (switch_pass && passed_over[s] && !arrived[s]) begin
-        if (!i_slot[s].skipped) begin
-          bad_set[s] = 1'b1;
-        end
-        arrived_set[s] = 1'b1;
-      end
+    if (half_sum_valid[1] && first_valid_r && halves_differ) begin
+      bad_set[first_owner_r] = 1'b1;
     end
-    if (skip_pass) begin
-      arrived_set[cur_r] = 1'b1;
-    end
-    if ((gap || tag_mismatch) && i_slot[owner].active) begin
-      bad_set[owner] = 1'b1;
-    end
-    if (pass_end) begin
-      arrived_set[owner] = 1'b1;
-      if (!(blocks_next == i_slot[owner].blocks && block_last_r)) begin
-        bad_set[owner] = 1'b1;
-      end
-    end
-    if (claim) begin
-      arrived_set[owner] = 1'b1;
-      bad_set[owner] = 1'b1;
+    if (first_evict) begin
+      bad_set[first_owner_r] = 1'b1;
     end
     if (sum_mismatch || sum_orphan) begin
       bad_set[sum_bad_slot] = 1'b1;
     end
-    if (chk_orphan && i_slot[cur_r].active) begin
-      bad_set[cur_r] = 1'b1;
-    end
-    if (mx_mismatch) begin
-      bad_set[owner] = 1'b1;
-    end
-    if (fold_parity_bad || fold_stash_bad) begin
-      bad_set[fold.slot] = 1'b1;
-    end
-    if (stash_overflow) begin
-      bad_set[cvt_slot] = 1'b1;
+    if (chk_orphan && i_slot[half_cur[1]].active) begin
+      bad_set[half_cur[1]] = 1'b1;
     end
     if (verify_parity_bad || verify_mismatch) begin
       bad_set[verify.slot] = 1'b1;
     end
   end
 
-  // Update per-slot state; a start clears its slot. The arrival, in-flight and preload
-  // counts and the loaded lines are voted, because an upset there stops the slot for ever.
+  // Update per-slot state; a start clears its slot. The preload counts and the loaded lines
+  // are voted, because an upset there stops the slot for ever.
   typedef struct packed {
-    logic [SLOTS-1:0]                arrived;
-    logic [SLOTS-1:0][FLIGHT_W-1:0]  flight;
     logic [SLOTS-1:0][PEND_W-1:0]    sum_pend;
     logic [SLOTS-1:0][ROW_LINES-1:0] loaded;
   } slot_ctl_t;
 
   slot_ctl_t                            slot_ctl;
   slot_ctl_t                            slot_ctl_nxt;
-  logic      [SLOTS-1:0]                arrived_nxt;
-  logic      [SLOTS-1:0][ FLIGHT_W-1:0] flight_nxt;
   logic      [SLOTS-1:0][   PEND_W-1:0] sum_pend_nxt;
   logic      [SLOTS-1:0][ROW_LINES-1:0] loaded_nxt;
   logic      [SLOTS-1:0]                bad_nxt;
-  logic      [SLOTS-1:0][  BLOCK_W-1:0] blocks_nxt;
   logic      [SLOTS-1:0][         31:0] pre_sum_nxt;
   logic      [SLOTS-1:0]                verified_nxt;
 
   always_comb begin
-    arrived_nxt = arrived;
-    flight_nxt = flight;
     sum_pend_nxt = sum_pend;
     loaded_nxt = loaded;
     bad_nxt = bad_r;
-    blocks_nxt = blocks_r;
     pre_sum_nxt = pre_sum_r;
     verified_nxt = verified_r;
     for (int s = 0; s < SLOTS; s++) begin
       if (i_start[s] && i_start_keep) begin
         // Partial sums preloaded ahead of the start stay in place
-        arrived_nxt[s] = 1'b0;
         bad_nxt[s] = 1'b0;
-        blocks_nxt[s] = '0;
-        flight_nxt[s] = '0;
         verified_nxt[s] = 1'b0;
         sum_pend_nxt[s] = sum_pend[s] - PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
         if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
           pre_sum_nxt[s] = pre_sum_r[s] + i_pre_sum;
         end
       end else if (i_start[s]) begin
-        arrived_nxt[s] = 1'b0;
         bad_nxt[s] = 1'b0;
-        blocks_nxt[s] = '0;
-        flight_nxt[s] = '0;
         sum_pend_nxt[s] = '0;
         pre_sum_nxt[s] = '0;
         verified_nxt[s] = 1'b0;
@@ -784,23 +444,16 @@ module abx_acc_lane
         pre_sum_nxt[s]  = '0;
         loaded_nxt[s]   = '0;
       end else begin
-        if (arrived_set[s]) begin
-          arrived_nxt[s] = 1'b1;
-        end
         if (bad_set[s]) begin
           bad_nxt[s] = 1'b1;
         end
-        if (block_end && owned && owner == SLOT_W'(s)) begin
-          blocks_nxt[s] = blocks_next;
-        end
-        flight_nxt[s] = flight[s] + FLIGHT_W'(flight_inc[s]) - FLIGHT_W'(flight_dec[s]);
         sum_pend_nxt[s] = sum_pend[s] +
             PEND_W'(i_pre_valid && i_pre_slot == SLOT_W'(s)) -
             PEND_W'(i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s));
         if (i_pre_sum_valid && i_pre_sum_slot == SLOT_W'(s)) begin
           pre_sum_nxt[s] = pre_sum_r[s] + i_pre_sum;
         end
-        if (verify_last && verify.slot == SLOT_W'(s)) begin
+        if (verify.check && verify.slot == SLOT_W'(s)) begin
           verified_nxt[s] = 1'b1;
         end
         if (i_pre_valid && i_pre_slot == SLOT_W'(s)) begin
@@ -813,14 +466,7 @@ module abx_acc_lane
     end
   end
 
-  assign slot_ctl_nxt = '{
-          arrived: arrived_nxt,
-          flight: flight_nxt,
-          sum_pend: sum_pend_nxt,
-          loaded: loaded_nxt
-      };
-  assign arrived = slot_ctl.arrived;
-  assign flight = slot_ctl.flight;
+  assign slot_ctl_nxt = '{sum_pend: sum_pend_nxt, loaded: loaded_nxt};
   assign sum_pend = slot_ctl.sum_pend;
   assign loaded = slot_ctl.loaded;
 
@@ -836,40 +482,30 @@ module abx_acc_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bad_r <= '0;
-      blocks_r <= '0;
       pre_sum_r <= '0;
       verified_r <= '0;
     end else begin
       bad_r <= bad_nxt;
-      blocks_r <= blocks_nxt;
       pre_sum_r <= pre_sum_nxt;
       verified_r <= verified_nxt;
     end
   end
 
-  // Write the tile buffers: clear at a start, preload lines, folded sums
-  always_ff @(posedge i_clk) begin
+  // Put the two banks side by side in column order
+  always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (i_start[s] && !i_start_keep) begin
-        buf_r[s] <= '0;
-      end else begin
-        if (i_pre_valid && i_pre_slot == SLOT_W'(s)) begin
-          for (int v = 0; v < LINE_VALS; v++) begin
-            buf_r[s][int'(i_pre_line)*LINE_VALS+v] <= make_entry(i_pre_data[v]);
-          end
-        end
-        if (write_valid && write_slot == SLOT_W'(s)) begin
-          buf_r[s][write_col] <= make_entry(write_value);
+      for (int h = 0; h < DRAIN_HALVES; h++) begin
+        for (int c = 0; c < HALF_COLS; c++) begin
+          o_buf[s][h*HALF_COLS+c] = half_buf[h][s][c];
         end
       end
     end
   end
 
-  assign o_buf = buf_r;
-
-  // The check value's valid bit is consumed by the pairing, the stash count only by checks
+  // The check value's valid bit is consumed by the pairing, and the first half's current
+  // slot is not needed
   logic unused;
-  assign unused = ^{pair_chk.valid, stash_count};
+  assign unused = ^{pair_chk.valid, half_cur[0]};
   assign o_bad  = bad_r;
 
   always_comb begin
@@ -883,29 +519,12 @@ module abx_acc_lane
   endclocking
   default disable iff (!i_rst_n);
 
-  // A fold never meets a preload of the same line
-  assert property (write_valid && i_pre_valid |-> !(write_slot == i_pre_slot && line_of(
-      write_col
-  ) == i_pre_line));
+  // The verify walk reads every entry before its compare
+  assert property (verify.check |-> !verify.read && verify.busy);
 
-  // Integer and FP folds never finish together
-  assert property (!(int_valid && fp_valid));
-
-  // In-flight counts never wrap
-  for (genvar s = 0; s < SLOTS; s++) begin : g_flight
-    assert property (flight_dec[s] && !flight_inc[s] |-> flight[s] != '0);
-    assert property (i_start[s] |-> flight[s] == '0);
-  end
-
-  // Drained values always find room in the stash
-  assert property (!stash_overflow)
-  else $error("abx_acc_lane: stash overflow");
-
-  // A dropped pass owns no drain
-  assert property (cvt_in |-> !i_slot[owner].skipped);
-
-  // Column scales travel with the drains
-  assert property (drain_r.valid && owned && owner_fp |-> i_col_scale.valid && i_col_scale.col == col_r);
+  // A first-half sum leaves its register exactly once, joined or evicted
+  assert property (first_valid_r && !half_sum_valid[0] && !half_sum_valid[1] && !first_timeout
+                   |=> first_valid_r);
 `endif
 
 endmodule

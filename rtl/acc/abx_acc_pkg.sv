@@ -20,11 +20,16 @@ package abx_acc_pkg;
   localparam int unsigned MAX_BLOCKS = (K_STEP + 31) / 32;
   localparam int unsigned BLOCK_W = $clog2(MAX_BLOCKS + 1);
 
-  // Drained values waiting for their partial sum, per lane
-  localparam int unsigned STASH_DEPTH = ARRAY_COLS;
+  // Drained values waiting for their partial sum, per half row
+  localparam int unsigned HALF_STASH_DEPTH = (HALF_COLS > 2) ? HALF_COLS : 2;
 
-  // MX block records held until the last lane has drained the block
-  localparam int unsigned MX_DEPTH = 8;
+  // Fewest cycles between two drains of one cell, an MXFP4 block
+  localparam int unsigned MIN_REVISIT = 16;
+
+  // MX block records held until the last lane has drained the block. A record lives from
+  // its block's start to the last drain of the last row, about 120 cycles on the server
+  // build, and MXFP4 starts a block every 16 cycles.
+  localparam int unsigned MX_DEPTH = 16;
   localparam int unsigned MX_PTR_W = $clog2(MX_DEPTH);
 
   // Cycles to wait for a late array parity report after the last drain

@@ -28,6 +28,10 @@ package abx_pkg;
   localparam int unsigned SUPER_N_W = $clog2(SUPER_N) + 1;
   localparam int unsigned POST_W = $clog2(POST_LANES);
 
+  // Drain halves of an array row
+  localparam int unsigned DRAIN_HALVES = 2;
+  localparam int unsigned HALF_COLS = ARRAY_COLS / DRAIN_HALVES;
+
   // Request counts on the memory port
   localparam int unsigned RD_RING_RESERVED = 8;
   localparam int unsigned WR_CMPL_RESERVED = 8;

@@ -194,7 +194,7 @@ module abx_top
   a_op_t     [ARRAY_ROWS-1:0]       array_a;
   b_op_t     [ARRAY_COLS-1:0]       array_b;
   bsum_t                            array_bsum;
-  drain_t    [ARRAY_ROWS-1:0]       array_drain;
+  drain_t    [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] array_drain;
   chk_t      [ARRAY_ROWS-1:0]       array_chk;
   arr_err_t                         array_err;
   logic                             mx_valid;
@@ -554,11 +554,9 @@ module abx_top
     .o_stray_id         (wdma_stray_id)
   );
 
-  // Idle scratchpad ports of the feeder's scale reads and the accumulator's preload
+  // Idle scratchpad port of the feeder's scale reads
   assign sp_req_valid[SP_FEED_MX] = 1'b0;
   assign sp_req[SP_FEED_MX]       = '0;
-  assign sp_req_valid[SP_ACC_PRE] = 1'b0;
-  assign sp_req[SP_ACC_PRE]       = '0;
 
   // Scratchpad
   abx_spad u_spad (
@@ -642,6 +640,11 @@ module abx_top
     .o_sp_req           (sp_req[SP_ACC]),
     .i_sp_rsp_valid     (sp_rsp_valid[SP_ACC]),
     .i_sp_rsp           (sp_rsp[SP_ACC]),
+    .o_pre_valid        (sp_req_valid[SP_ACC_PRE]),
+    .i_pre_ready        (sp_req_ready[SP_ACC_PRE]),
+    .o_pre_req          (sp_req[SP_ACC_PRE]),
+    .i_pre_rsp_valid    (sp_rsp_valid[SP_ACC_PRE]),
+    .i_pre_rsp          (sp_rsp[SP_ACC_PRE]),
     .o_pass_done_valid  (pass_done_valid),
     .o_pass_done_id     (pass_done_id),
     .o_pass_done_bad    (pass_done_bad),

@@ -18,6 +18,9 @@ module tb_acc;
   localparam int unsigned DRAIN_DELAY = 4;
   localparam int unsigned TIMEOUT = 400_000;
   localparam logic [31:0] FP32_NAN = 32'h7fc0_0000;
+  localparam int unsigned STASH_COUNT_W = $clog2(abx_acc_pkg::HALF_STASH_DEPTH + 1);
+  localparam int unsigned STASH_PTR_W = $clog2(abx_acc_pkg::HALF_STASH_DEPTH);
+  localparam int unsigned HALF_IDX_W = (HALF_COLS > 1) ? $clog2(HALF_COLS) : 1;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -115,7 +118,7 @@ module tb_acc;
   logic                      i_feed_ready;
   logic                      i_skip_valid;
   logic     [PASS_SEQ_W-1:0] i_skip_seq;
-  drain_t   [ARRAY_ROWS-1:0] i_drain;
+  drain_t   [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] i_drain;
   chk_t     [ARRAY_ROWS-1:0] i_chk;
   arr_err_t                  i_arr_err;
   logic                      i_mx_valid;
@@ -125,6 +128,11 @@ module tb_acc;
   sp_req_t                   o_sp_req;
   logic                      i_sp_rsp_valid;
   sp_rsp_t                   i_sp_rsp;
+  logic                      o_pre_valid;
+  logic                      i_pre_ready;
+  sp_req_t                   o_pre_req;
+  logic                      i_pre_rsp_valid;
+  sp_rsp_t                   i_pre_rsp;
   logic                      o_pass_done_valid;
   logic     [ PASS_ID_W-1:0] o_pass_done_id;
   logic                      o_pass_done_bad;
@@ -156,6 +164,11 @@ module tb_acc;
       .o_sp_req         (o_sp_req),
       .i_sp_rsp_valid   (i_sp_rsp_valid),
       .i_sp_rsp         (i_sp_rsp),
+      .o_pre_valid      (o_pre_valid),
+      .i_pre_ready      (i_pre_ready),
+      .o_pre_req        (o_pre_req),
+      .i_pre_rsp_valid  (i_pre_rsp_valid),
+      .i_pre_rsp        (i_pre_rsp),
       .o_pass_done_valid(o_pass_done_valid),
       .o_pass_done_id   (o_pass_done_id),
       .o_pass_done_bad  (o_pass_done_bad),
@@ -228,6 +241,7 @@ module tb_acc;
   sp_rsp_t rsp_q             [SPAD_RD_LAT];
   int      psum_writes = 0;
   int      stray_sp = 0;
+  int      both_ports = 0;
 
   function automatic line_t read_line(int addr);
     return mem.exists(addr) ? mem[addr] : '0;
@@ -242,8 +256,16 @@ module tb_acc;
   endfunction
 
   always @(posedge i_clk) begin
-    i_sp_ready <= ($urandom_range(0, 99) < sp_ready_pct);
+    i_sp_ready  <= ($urandom_range(0, 99) < sp_ready_pct);
+    i_pre_ready <= ($urandom_range(0, 99) < sp_ready_pct);
   end
+
+  function automatic void check_addr(int addr);
+    if (addr < PSUM_BASE || addr >= PSUM_BASE + TILES * PSUM_TILE_LINES) begin
+      stray_sp++;
+      $display("ERROR access to line %0d outside the partial-sum region", addr);
+    end
+  endfunction
 
   always @(posedge i_clk) begin
     sp_rsp_t rsp;
@@ -252,32 +274,42 @@ module tb_acc;
       rsp_q[i] <= rsp_q[i-1];
     end
     rsp_valid_q[0] <= 1'b0;
+    if (i_rst_n && o_sp_valid && i_sp_ready && o_pre_valid && i_pre_ready) begin
+      both_ports++;
+    end
+    // Writebacks on one port, preload reads on the other
     if (i_rst_n && o_sp_valid && i_sp_ready) begin
       int addr;
       addr = int'(o_sp_req.addr);
-      if (addr < PSUM_BASE || addr >= PSUM_BASE + TILES * PSUM_TILE_LINES) begin
+      check_addr(addr);
+      if (!o_sp_req.we || o_sp_req.cw_en != '1) begin
         stray_sp++;
-        $display("ERROR access to line %0d outside the partial-sum region", addr);
-      end
-      if (o_sp_req.we) begin
-        if (o_sp_req.cw_en != '1) begin
-          stray_sp++;
-          $display("ERROR partial-sum write without every codeword");
-        end
+        $display("ERROR writeback port request that is not a write of every codeword");
+      end else begin
         mem[addr] = o_sp_req.wdata;
         psum_writes++;
-      end else begin
-        rsp.poison = poison_line.exists(addr);
-        rsp.corrected = 1'b0;
-        rsp.rdata = read_line(addr);
-        rsp_valid_q[0] <= 1'b1;
-        rsp_q[0] <= rsp;
       end
+    end
+    if (i_rst_n && o_pre_valid && i_pre_ready) begin
+      int addr;
+      addr = int'(o_pre_req.addr);
+      check_addr(addr);
+      if (o_pre_req.we) begin
+        stray_sp++;
+        $display("ERROR write on the preload port");
+      end
+      rsp.poison = poison_line.exists(addr);
+      rsp.corrected = 1'b0;
+      rsp.rdata = read_line(addr);
+      rsp_valid_q[0] <= 1'b1;
+      rsp_q[0] <= rsp;
     end
   end
 
-  assign i_sp_rsp_valid = rsp_valid_q[SPAD_RD_LAT-1] && i_rst_n;
-  assign i_sp_rsp = rsp_q[SPAD_RD_LAT-1];
+  assign i_sp_rsp_valid = 1'b0;
+  assign i_sp_rsp = '0;
+  assign i_pre_rsp_valid = rsp_valid_q[SPAD_RD_LAT-1] && i_rst_n;
+  assign i_pre_rsp = rsp_q[SPAD_RD_LAT-1];
 
   // ---------------------------------------------------------------------------
   // Behavioural array: skewed drains, check values and MX records by cycle
@@ -288,6 +320,7 @@ module tb_acc;
   arr_err_t    err_at              [int];
   int          feed_ready_pct = 80;
   int          chk_delay = 2;
+  int          gap_max = 3;
   int unsigned array_free = 0;
   int unsigned array_busy = 0;
   int unsigned array_idle = 0;
@@ -296,8 +329,12 @@ module tb_acc;
     int t;
     t = cycle + 1;
     for (int r = 0; r < ARRAY_ROWS; r++) begin
-      i_drain[r] <= (drain_at.exists(t) && drain_at[t].exists(r)) ? drain_at[t][r] : '0;
-      i_chk[r]   <= (chk_at.exists(t) && chk_at[t].exists(r)) ? chk_at[t][r] : '0;
+      for (int h = 0; h < DRAIN_HALVES; h++) begin
+        int key;
+        key = r * DRAIN_HALVES + h;
+        i_drain[r][h] <= (drain_at.exists(t) && drain_at[t].exists(key)) ? drain_at[t][key] : '0;
+      end
+      i_chk[r] <= (chk_at.exists(t) && chk_at[t].exists(r)) ? chk_at[t][r] : '0;
     end
     i_mx_valid <= mx_at.exists(t);
     i_mx <= mx_at.exists(t) ? mx_at[t] : '0;
@@ -327,11 +364,19 @@ module tb_acc;
     return sum;
   endfunction
 
-  // Schedule a pass the moment the array takes it
+  // Cycles of one FP block: 32 elements, one K pair a cycle in MXFP4
+  function automatic int block_cycles(pass_rec p);
+    return p.mxfp4 ? 16 : 32;
+  endfunction
+
+  // Schedule a pass the moment the array takes it. Half h of a row drains columns
+  // h * HALF_COLS to (h + 1) * HALF_COLS - 1, column c c cycles after column 0.
   task automatic schedule(pass_rec p);
     int unsigned start;
     int          seq;
+    int          span;
     seq   = int'(p.pass.id[PASS_SEQ_W-1:0]);
+    span  = block_cycles(p);
     start = cycle + $urandom_range(8, 16);
     if (start < array_free) begin
       start = array_free;
@@ -339,11 +384,11 @@ module tb_acc;
     if (array_free != 0) begin
       array_idle += start - array_free;
     end
-    array_busy += p.is_fp ? 32 * p.blocks : p.length;
+    array_busy += p.is_fp ? span * p.blocks : p.length;
     for (int b = 0; b < p.blocks; b++) begin
       int unsigned block_end;
       mx_blk_t mx;
-      block_end = start + (p.is_fp ? 32 * (b + 1) : p.length) - 1;
+      block_end = start + (p.is_fp ? span * (b + 1) : p.length) - 1;
       mx = '0;
       for (int r = 0; r < ARRAY_ROWS; r++) begin
         mx.scale_a[r] = p.scale_a[b][r];
@@ -356,7 +401,7 @@ module tb_acc;
       mx.pass_seq  = PASS_SEQ_W'(seq);
       mx.pass_last = b == p.blocks - 1;
       if (p.is_fp) begin
-        mx_at[start+32*b] = mx;
+        mx_at[start+span*b] = mx;
       end
       for (int r = 0; r < ARRAY_ROWS; r++) begin
         longint row_sum;
@@ -380,7 +425,7 @@ module tb_acc;
           end
           // A cell with broken tags leaves its drain out
           if (!(p.fault == FAULT_GAP && r == p.fault_row && c == p.fault_col && b == p.blocks - 1)) begin
-            drain_at[block_end+DRAIN_DELAY+r+c][r] = d;
+            drain_at[block_end+DRAIN_DELAY+r+c][r*DRAIN_HALVES+c/HALF_COLS] = d;
           end
         end
         chk.valid = 1'b1;
@@ -401,7 +446,7 @@ module tb_acc;
         err_at[block_end+DRAIN_DELAY+ARRAY_ROWS+ARRAY_COLS+2] = e;
       end
     end
-    array_free = start + (p.is_fp ? 32 * p.blocks : p.length) + $urandom_range(0, 3);
+    array_free = start + (p.is_fp ? span * p.blocks : p.length) + $urandom_range(0, gap_max);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -423,6 +468,7 @@ module tb_acc;
   bit                       presented = 1'b0;
   bit                       job_stop           [NUM_CTX];
   int                       out_ready_pct = 80;
+  int                       fault_col_pick = -1;
 
   // Fill a pass with values for its format and shape
   function automatic pass_rec make_pass(ctx_t ctx, fmt_in_e fmt, int tile, int rows, int cols,
@@ -764,6 +810,31 @@ module tb_acc;
     end
   end
 
+  // Flip a bit of a tile-buffer entry of lane 0 or of the last lane, by column
+  task automatic flip_entry(bit last_lane, abx_acc_pkg::slot_idx_t slot, int col, int bit_index);
+    int local_col;
+    local_col = col % HALF_COLS;
+    if (!last_lane && col < HALF_COLS) begin
+      u_dut.g_lane[0].u_lane.g_half[0].u_half.buf_r[slot][local_col][bit_index] ^= 1'b1;
+    end else if (!last_lane) begin
+      u_dut.g_lane[0].u_lane.g_half[1].u_half.buf_r[slot][local_col][bit_index] ^= 1'b1;
+    end else if (col < HALF_COLS) begin
+      u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[0].u_half.buf_r[slot][local_col][bit_index] ^= 1'b1;
+    end else begin
+      u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.buf_r[slot][local_col][bit_index] ^= 1'b1;
+    end
+  endtask
+
+  // Lane 0's fold in one half
+  function automatic bit lane0_folds(int half, abx_acc_pkg::slot_idx_t slot);
+    if (half == 0) begin
+      return u_dut.g_lane[0].u_lane.g_half[0].u_half.fold.valid &&
+          u_dut.g_lane[0].u_lane.g_half[0].u_half.fold.slot == slot;
+    end
+    return u_dut.g_lane[0].u_lane.g_half[1].u_half.fold.valid &&
+        u_dut.g_lane[0].u_lane.g_half[1].u_half.fold.slot == slot;
+  endfunction
+
   // Upset a bit inside the unit at the moment the fault needs
   task automatic inject_later(pass_rec p);
     int                     start;
@@ -777,13 +848,12 @@ module tb_acc;
     slot = abx_acc_pkg::slot_idx_t'(p.slot);
     case (p.fault)
       FAULT_TILE_PARITY: begin
-        // Break the parity of the last entry of line 0 once lane 0 starts folding
-        while (!(u_dut.g_lane[0].u_lane.fold.valid && u_dut.g_lane[0].u_lane.fold.slot == slot) &&
-               cycle - start < TIMEOUT) begin
+        // Break the parity of the last entry of line 0 once lane 0 starts folding its half
+        while (!lane0_folds((LINE_VALS - 1) / HALF_COLS, slot) && cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end
         @(negedge i_clk);
-        u_dut.g_lane[0].u_lane.buf_r[slot][LINE_VALS-1][3] ^= 1'b1;
+        flip_entry(1'b0, slot, LINE_VALS - 1, 3);
       end
       FAULT_FOLD: begin
         // Change a folded sum with its parity, so only the check after the fold sees it
@@ -792,25 +862,38 @@ module tb_acc;
           @(posedge i_clk);
         end
         @(negedge i_clk);
-        u_dut.g_lane[0].u_lane.buf_r[slot][ARRAY_COLS-1][32] ^= 1'b1;
-        u_dut.g_lane[0].u_lane.buf_r[slot][ARRAY_COLS-1][9] ^= 1'b1;
+        flip_entry(1'b0, slot, ARRAY_COLS - 1, 32);
+        flip_entry(1'b0, slot, ARRAY_COLS - 1, 9);
       end
       FAULT_STASH_COL, FAULT_STASH_VALUE: begin
-        // Flip a column or value bit of lane 0's head stash entry of the pass. The entry
-        // layout is column, value, parity from the top.
+        // Flip a column or value bit of the head stash entry of the pass in one half of lane
+        // 0. The entry layout is column, value, parity from the top.
         int bit_index;
         int entry;
+        int half;
         bit_index = (p.fault == FAULT_STASH_COL) ?
-            33 + $urandom_range(0, abx_acc_pkg::COL_IDX_W - 1) : $urandom_range(0, 32);
+            33 + $urandom_range(0, HALF_IDX_W - 1) : $urandom_range(0, 32);
+        half = $urandom_range(0, 1);
         @(negedge i_clk);
-        while (!(u_dut.g_lane[0].u_lane.stash_valid &&
-                 u_dut.g_lane[0].u_lane.head_slot == slot) && cycle - start < TIMEOUT) begin
-          @(negedge i_clk);
+        if (half == 0) begin
+          while (!(u_dut.g_lane[0].u_lane.g_half[0].u_half.stash_valid &&
+                   u_dut.g_lane[0].u_lane.g_half[0].u_half.head_slot == slot) &&
+                 cycle - start < TIMEOUT) begin
+            @(negedge i_clk);
+          end
+          entry = int'(u_dut.g_lane[0].u_lane.g_half[0].u_half.u_stash.u_fifo.ctl.read_ptr);
+          u_dut.g_lane[0].u_lane.g_half[0].u_half.u_stash.u_fifo.mem[entry][bit_index] ^= 1'b1;
+        end else begin
+          while (!(u_dut.g_lane[0].u_lane.g_half[1].u_half.stash_valid &&
+                   u_dut.g_lane[0].u_lane.g_half[1].u_half.head_slot == slot) &&
+                 cycle - start < TIMEOUT) begin
+            @(negedge i_clk);
+          end
+          entry = int'(u_dut.g_lane[0].u_lane.g_half[1].u_half.u_stash.u_fifo.ctl.read_ptr);
+          u_dut.g_lane[0].u_lane.g_half[1].u_half.u_stash.u_fifo.mem[entry][bit_index] ^= 1'b1;
         end
-        entry = int'(u_dut.g_lane[0].u_lane.u_stash.read_ptr);
-        u_dut.g_lane[0].u_lane.u_stash.data_r[entry][bit_index] ^= 1'b1;
-        $display("%s: lane 0 stash entry %0d bit %0d flipped at cycle %0d", p.fault.name(), entry,
-                 bit_index, cycle);
+        $display("%s: lane 0 half %0d stash entry %0d bit %0d flipped at cycle %0d",
+                 p.fault.name(), half, entry, bit_index, cycle);
       end
       FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT: begin
         // Flip a preload counter bit once the pass's preload has issued a request
@@ -840,8 +923,8 @@ module tb_acc;
         int line;
         bit_index = $urandom_range(0, $bits(u_dut.pre_row_r[0]) - 1);
         @(negedge i_clk);
-        while (!(u_dut.pre.active && u_dut.pre.slot == slot && u_dut.o_sp_valid &&
-                 !u_dut.i_sp_ready && !u_dut.sp_use_wb) && cycle - start < TIMEOUT) begin
+        while (!(u_dut.pre.active && u_dut.pre.slot == slot && u_dut.o_pre_valid &&
+                 !u_dut.i_pre_ready) && cycle - start < TIMEOUT) begin
           @(negedge i_clk);
         end
         line = int'(u_dut.pre_line);
@@ -856,7 +939,7 @@ module tb_acc;
           @(posedge i_clk);
         end
         @(negedge i_clk);
-        u_dut.g_lane[ARRAY_ROWS-1].u_lane.buf_r[slot][0][7] ^= 1'b1;
+        flip_entry(1'b1, slot, 0, 7);
       end
     endcase
   endtask
@@ -866,12 +949,15 @@ module tb_acc;
   int stash_peak = 0;
 
   for (genvar r = 0; r < ARRAY_ROWS; r++) begin : g_watch
-    always @(posedge i_clk) begin
-      if (i_rst_n && u_dut.g_lane[r].u_lane.stash_valid && !u_dut.g_lane[r].u_lane.stash_pop) begin
-        late_values++;
-      end
-      if (i_rst_n && int'(u_dut.g_lane[r].u_lane.stash_count) > stash_peak) begin
-        stash_peak = int'(u_dut.g_lane[r].u_lane.stash_count);
+    for (genvar h = 0; h < DRAIN_HALVES; h++) begin : g_half
+      always @(posedge i_clk) begin
+        if (i_rst_n && u_dut.g_lane[r].u_lane.g_half[h].u_half.stash_valid &&
+            !u_dut.g_lane[r].u_lane.g_half[h].u_half.stash_pop) begin
+          late_values++;
+        end
+        if (i_rst_n && int'(u_dut.g_lane[r].u_lane.g_half[h].u_half.stash_count) > stash_peak) begin
+          stash_peak = int'(u_dut.g_lane[r].u_lane.g_half[h].u_half.stash_count);
+        end
       end
     end
   end
@@ -966,7 +1052,7 @@ module tb_acc;
           if (fault != FAULT_NONE && tm == tiles_m - 1 && tn == 0 && s == fault_step) begin
             p.fault = fault;
             p.fault_row = $urandom_range(0, int'(p.pass.rows) - 1);
-            p.fault_col = $urandom_range(0, ARRAY_COLS - 1);
+            p.fault_col = (fault_col_pick >= 0) ? fault_col_pick : $urandom_range(0, ARRAY_COLS - 1);
             if (fault == FAULT_POISON) begin
               poison_line[psum_addr(tile, int'(p.pass.rows)-1, 0)] = 1'b1;
             end
@@ -1033,8 +1119,8 @@ module tb_acc;
       run_cvt(100000);
     end
     run_tests();
-    $display("tb_acc: %0d lane cycles with a value waiting for its preload, stash peak %0d of %0d",
-             late_values, stash_peak, ARRAY_COLS);
+    $display("tb_acc: %0d half-lane cycles with a value waiting, stash peak %0d of %0d",
+             late_values, stash_peak, abx_acc_pkg::HALF_STASH_DEPTH);
     $display("DONE tb_acc");
     $finish;
   end

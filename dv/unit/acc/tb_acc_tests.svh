@@ -203,7 +203,7 @@ endtask
 // Upset one copy of a voted register the first time it takes a new value during a job, then
 // check that the copies agree again one cycle later and that the job ends exact, with no bad
 // pass, mismatch pulse or error report
-`define ACC_VOTE_UPSET(PATH) \
+`define ACC_VOTE_UPSET_BITS(PATH, LO, W) \
   begin \
     int width; \
     int copy; \
@@ -213,13 +213,15 @@ endtask
     previous = PATH.copy_r[0]; \
     while (PATH.copy_r[0] == previous && cycle - start < TIMEOUT) @(negedge i_clk); \
     copy = $urandom_range(0, 2); \
-    bit_index = $urandom_range(0, width - 1); \
+    bit_index = (LO) + $urandom_range(0, (W) - 1); \
     live = PATH.copy_r[0] != previous; \
     PATH.copy_r[copy][bit_index] = !PATH.copy_r[copy][bit_index]; \
     where = $sformatf("copy %0d bit %0d of %0d at cycle %0d", copy, bit_index, width, cycle); \
     @(negedge i_clk); \
     agree = PATH.copy_r[0] == PATH.copy_r[1] && PATH.copy_r[1] == PATH.copy_r[2]; \
   end
+
+`define ACC_VOTE_UPSET(PATH) `ACC_VOTE_UPSET_BITS(PATH, 0, $bits(PATH.copy_r[0]))
 
 typedef enum int {
   VOTE_SLOT_CTL,
@@ -232,16 +234,19 @@ typedef enum int {
   VOTE_LANE_STATUS,
   VOTE_FOLD,
   VOTE_LANE_SLOTS,
+  VOTE_HALF_SLOTS,
   VOTE_OWNER,
   VOTE_VERIFY,
   VOTE_INT_ADD,
   VOTE_RSP_TRACK,
+  VOTE_PRELOAD_PASS,
   VOTE_STASH_WRITE_PTR,
   VOTE_STASH_READ_PTR,
   VOTE_STASH_FILL,
   VOTE_CVT_1,
   VOTE_CVT_2,
   VOTE_CVT_3,
+  VOTE_CVT_4,
   VOTE_FP_ADD_1,
   VOTE_FP_ADD_4
 } vote_target_e;
@@ -280,21 +285,30 @@ task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
     VOTE_PRELOAD: `ACC_VOTE_UPSET(u_dut.u_pre)
     VOTE_PRELOAD_SUM: `ACC_VOTE_UPSET(u_dut.u_sum_ctl)
     VOTE_LANE_STATUS: `ACC_VOTE_UPSET(u_dut.u_lane_status)
-    VOTE_FOLD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_fold)
+    VOTE_FOLD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.u_fold)
     VOTE_LANE_SLOTS: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_slot_ctl)
-    VOTE_OWNER: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_owner)
+    VOTE_HALF_SLOTS: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[1].u_half.u_slot_ctl)
+    VOTE_OWNER: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.u_owner)
     VOTE_VERIFY: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_verify)
-    VOTE_INT_ADD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_int_add[1].u_ctl)
+    VOTE_INT_ADD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[0].u_half.g_int_add[1].u_ctl)
+    VOTE_PRELOAD_PASS: `ACC_VOTE_UPSET(u_dut.u_pre_pass)
     VOTE_RSP_TRACK: `ACC_VOTE_UPSET(u_dut.g_rsp_track[1].u_stage)
-    VOTE_STASH_WRITE_PTR: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_stash.u_write_ptr)
-    VOTE_STASH_READ_PTR: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_stash.u_read_ptr)
-    VOTE_STASH_FILL: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_stash.u_fill)
+    VOTE_STASH_WRITE_PTR:
+    `ACC_VOTE_UPSET_BITS(u_dut.g_lane[0].u_lane.g_half[0].u_half.u_stash.u_fifo.u_ctl,
+                         STASH_COUNT_W + 2 + STASH_PTR_W, STASH_PTR_W)
+    VOTE_STASH_READ_PTR:
+    `ACC_VOTE_UPSET_BITS(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.u_stash.u_fifo.u_ctl,
+                         STASH_COUNT_W + 2, STASH_PTR_W)
+    VOTE_STASH_FILL:
+    `ACC_VOTE_UPSET_BITS(u_dut.g_lane[0].u_lane.g_half[1].u_half.u_stash.u_fifo.u_ctl, 0,
+                         STASH_COUNT_W + 2)
 `ifndef ABX_BUILD_EDGE
-    VOTE_CVT_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s1)
-    VOTE_CVT_2: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s2)
-    VOTE_CVT_3: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_cvt.u_cvt.u_s3)
-    VOTE_FP_ADD_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_fp_add.u_fp_add.u_s1)
-    VOTE_FP_ADD_4: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_fp_add.u_fp_add.u_s4)
+    VOTE_CVT_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[1].u_half.g_cvt.u_cvt.u_s1)
+    VOTE_CVT_2: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[0].u_half.g_cvt.u_cvt.u_s2)
+    VOTE_CVT_3: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[1].u_half.g_cvt.u_cvt.u_s3)
+    VOTE_CVT_4: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[0].u_half.g_cvt.u_cvt.u_s4)
+    VOTE_FP_ADD_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[1].u_half.g_fp_add.u_fp_add.u_s1)
+    VOTE_FP_ADD_4: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[0].u_half.g_fp_add.u_fp_add.u_s4)
 `endif
     default: begin
       where = "a target this build does not have";
@@ -344,17 +358,18 @@ task automatic run_stash_slot_upset(fmt_in_e fmt);
   join_none
   @(negedge i_clk);
   start = cycle;
-  while (!u_dut.g_lane[ARRAY_ROWS-1].u_lane.stash_valid && cycle - start < TIMEOUT) begin
+  while (!u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.stash_valid && cycle - start < TIMEOUT) begin
     @(negedge i_clk);
   end
-  if (u_dut.g_lane[ARRAY_ROWS-1].u_lane.stash_valid) begin
+  if (u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.stash_valid) begin
     int entry;
     int copy;
     int bit_index;
-    entry = int'(u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_stash.read_ptr);
+    entry = int'(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.u_stash.u_fifo.ctl.read_ptr);
     copy = $urandom_range(0, 2);
     bit_index = $urandom_range(0, abx_acc_pkg::SLOT_W - 1);
-    u_dut.g_lane[ARRAY_ROWS-1].u_lane.u_stash.slot_r[entry][copy][bit_index] ^= 1'b1;
+    u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.u_stash.u_fifo.g_vote.vote_mem[entry][copy][bit_index] ^=
+        1'b1;
     live = 1'b1;
     $display("%s: entry %0d copy %0d bit %0d at cycle %0d", name, entry, copy, bit_index, cycle);
   end
@@ -424,6 +439,72 @@ task automatic run_slot_rate(string name, fmt_in_e fmt, int k_steps, int k_last)
   out_ready_pct = 80;
   feed_ready_pct = 80;
   report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// Full K-step passes of every tile back to back over three K steps, with every port ready
+// and no gap between passes in the array. Checks that a slot's writeback and the next
+// preload run in the same cycles, and that passes of 256 cycles or more never leave the
+// array idle waiting for a slot.
+task automatic run_full_rate(string name, fmt_in_e fmt);
+  int bad_before;
+  int both_before;
+  int waits;
+  int pass_cycles;
+  bit stop;
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  both_before = both_ports;
+  sp_ready_pct = 100;
+  out_ready_pct = 100;
+  feed_ready_pct = 100;
+  gap_max = 0;
+  waits = 0;
+  stop = 1'b0;
+  array_free = 0;
+  array_busy = 0;
+  array_idle = 0;
+  pass_cycles = (fmt == FMT_INT8 || fmt == FMT_E4M3) ? K_STEP : K_STEP / 2;
+  fork
+    begin
+      run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS,
+              ARRAY_COLS, 3, K_STEP, FAULT_NONE, 0);
+      drain_passes(name);
+      stop = 1'b1;
+    end
+    while (!stop) begin
+      @(posedge i_clk);
+      if (i_pass_valid && !o_pass_ready && u_dut.ctl.state[u_dut.ctl.next] != u_dut.SL_FREE) begin
+        waits++;
+      end
+    end
+  join
+  $display(
+      "%s: passes of %0d cycles, %0d cycles offered while the next slot was busy, array busy %0d and idle %0d cycles between passes, %0d cycles with a writeback and a preload taken together",
+      name, pass_cycles, waits, array_busy, array_idle, both_ports - both_before);
+  if (both_ports == both_before) begin
+    outcome_bad++;
+    $display("ERROR %s: writeback and preload never ran in the same cycle", name);
+  end
+  if (pass_cycles >= 256 && array_idle != 0) begin
+    outcome_bad++;
+    $display("ERROR %s: the array waited %0d cycles for a slot", name, array_idle);
+  end
+  sp_ready_pct = 95;
+  out_ready_pct = 80;
+  feed_ready_pct = 80;
+  gap_max = 3;
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
+// A cell's drain left out next to the half boundary and at the last column
+task automatic run_half_gaps(fmt_in_e fmt);
+  int columns[3];
+  columns = '{HALF_COLS - 1, HALF_COLS, ARRAY_COLS - 1};
+  foreach (columns[i]) begin
+    fault_col_pick = columns[i];
+    run_fault($sformatf("drain left out at column %0d, %s", columns[i], fmt.name()), fmt,
+              FAULT_GAP);
+  end
+  fault_col_pick = -1;
 endtask
 
 task automatic run_tests();
@@ -542,11 +623,23 @@ task automatic run_tests();
     run_stash_slot_upset(FMT_MXFP4);
   end
   if (FP_ENABLE) begin
-    for (int t = VOTE_CVT_1; t <= VOTE_CVT_3; t++) begin
+    for (int t = VOTE_CVT_1; t <= VOTE_CVT_4; t++) begin
       run_vote_upset(vote_target_e'(t), FMT_INT8);
     end
     run_vote_upset(VOTE_FP_ADD_1, FMT_E4M3);
     run_vote_upset(VOTE_FP_ADD_4, FMT_MXFP4);
+  end
+
+  // Missing drains at the half boundary
+  run_half_gaps(FMT_INT8);
+  if (FP_ENABLE) begin
+    run_half_gaps(FMT_MXFP4);
+  end
+
+  // Full-rate passes: 16-cycle MXFP4 blocks, writeback and preload together
+  run_full_rate("int4 full K-step passes back to back", FMT_INT4);
+  if (FP_ENABLE) begin
+    run_full_rate("mxfp4 full K-step passes back to back", FMT_MXFP4);
   end
 
   // Slot use of short integer passes, K 128 or the K step if shorter
