@@ -5,40 +5,40 @@ module abx_acc
   import abx_pkg::*;
   import abx_acc_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_pass_valid,
-    output logic                      o_pass_ready,
-    input  pass_t                     i_pass,
-    input  logic                      i_feed_ready,
-    input  logic                      i_skip_valid,
-    input  logic     [PASS_SEQ_W-1:0] i_skip_seq,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_pass_valid,
+    output logic                                        o_pass_ready,
+    input  pass_t                                       i_pass,
+    input  logic                                        i_feed_ready,
+    input  logic                                        i_skip_valid,
+    input  logic     [PASS_SEQ_W-1:0]                   i_skip_seq,
     input  drain_t   [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] i_drain,
-    input  chk_t     [ARRAY_ROWS-1:0] i_chk,
-    input  arr_err_t                  i_arr_err,
-    input  logic                      i_mx_valid,
-    input  mx_blk_t                   i_mx,
-    output logic                      o_sp_valid,
-    input  logic                      i_sp_ready,
-    output sp_req_t                   o_sp_req,
-    input  logic                      i_sp_rsp_valid,
-    input  sp_rsp_t                   i_sp_rsp,
-    output logic                      o_pre_valid,
-    input  logic                      i_pre_ready,
-    output sp_req_t                   o_pre_req,
-    input  logic                      i_pre_rsp_valid,
-    input  sp_rsp_t                   i_pre_rsp,
-    output logic                      o_pass_done_valid,
-    output logic     [ PASS_ID_W-1:0] o_pass_done_id,
-    output logic                      o_pass_done_bad,
-    output logic                      o_out_valid,
-    input  logic                      i_out_ready,
-    output acc_out_t                  o_out,
-    input  logic     [   NUM_CTX-1:0] i_ctx_abort,
-    output logic     [   NUM_CTX-1:0] o_ctx_idle,
-    output logic                      o_err_valid,
-    output job_err_t                  o_err,
-    output logic                      o_cnt_cksum
+    input  chk_t     [ARRAY_ROWS-1:0]                   i_chk,
+    input  arr_err_t                                    i_arr_err,
+    input  logic                                        i_mx_valid,
+    input  mx_blk_t                                     i_mx,
+    output logic                                        o_sp_valid,
+    input  logic                                        i_sp_ready,
+    output sp_req_t                                     o_sp_req,
+    input  logic                                        i_sp_rsp_valid,
+    input  sp_rsp_t                                     i_sp_rsp,
+    output logic                                        o_pre_valid,
+    input  logic                                        i_pre_ready,
+    output sp_req_t                                     o_pre_req,
+    input  logic                                        i_pre_rsp_valid,
+    input  sp_rsp_t                                     i_pre_rsp,
+    output logic                                        o_pass_done_valid,
+    output logic     [ PASS_ID_W-1:0]                   o_pass_done_id,
+    output logic                                        o_pass_done_bad,
+    output logic                                        o_out_valid,
+    input  logic                                        i_out_ready,
+    output acc_out_t                                    o_out,
+    input  logic     [   NUM_CTX-1:0]                   i_ctx_abort,
+    output logic     [   NUM_CTX-1:0]                   o_ctx_idle,
+    output logic                                        o_err_valid,
+    output job_err_t                                    o_err,
+    output logic                                        o_cnt_cksum
 );
 
   localparam int unsigned BEATS = (ARRAY_COLS + POST_LANES - 1) / POST_LANES;
@@ -99,9 +99,9 @@ module abx_acc
   // The pass a preload loads for, voted. An FP pass is preloaded before it is accepted,
   // while its slot may still write back or stream the pass before it.
   typedef struct packed {
-    ctx_t                 ctx;
-    logic [TILE_W-1:0]    tile;
-    logic [ROW_W:0]       rows;
+    ctx_t              ctx;
+    logic [TILE_W-1:0] tile;
+    logic [ROW_W:0]    rows;
   } pre_pass_t;
 
   // Preload row sum control, voted
@@ -115,93 +115,93 @@ module abx_acc
   } sum_ctl_t;
 
   // Slots, one per tile buffer
-  ctl_t                                                       ctl;
-  ctl_t                                                       ctl_nxt;
-  slot_pass_t [     SLOTS-1:0]                                pass;
-  slot_pass_t [     SLOTS-1:0]                                pass_nxt;
-  logic       [     SLOTS-1:0]                                err_sent_r;
-  logic       [     SLOTS-1:0]                                slot_aborted;
-  logic                                                       accept;
+  ctl_t                                                          ctl;
+  ctl_t                                                          ctl_nxt;
+  slot_pass_t [     SLOTS-1:0]                                   pass;
+  slot_pass_t [     SLOTS-1:0]                                   pass_nxt;
+  logic       [     SLOTS-1:0]                                   err_sent_r;
+  logic       [     SLOTS-1:0]                                   slot_aborted;
+  logic                                                          accept;
 
   // Lanes
-  lane_slot_t [     SLOTS-1:0]                                lane_slot;
-  logic       [     SLOTS-1:0]                                lane_start;
-  logic       [     SLOTS-1:0]                                lane_release;
-  logic       [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_done;
-  logic       [ARRAY_ROWS-1:0][    SLOTS-1:0]                 lane_bad;
-  entry_t     [ARRAY_ROWS-1:0][    SLOTS-1:0][ARRAY_COLS-1:0] lane_buf;
-  logic       [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0][COL_IDX_W-1:0] lane_col;
-  logic       [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0][ MX_PTR_W-1:0] lane_mx_ptr;
-  logic       [     SLOTS-1:0]                                all_done;
-  logic       [     SLOTS-1:0]                                all_done_nxt;
-  logic       [     SLOTS-1:0]                                any_bad;
-  logic       [     SLOTS-1:0]                                any_bad_nxt;
+  lane_slot_t [     SLOTS-1:0]                                   lane_slot;
+  logic       [     SLOTS-1:0]                                   lane_start;
+  logic       [     SLOTS-1:0]                                   lane_release;
+  logic       [ARRAY_ROWS-1:0][       SLOTS-1:0]                 lane_done;
+  logic       [ARRAY_ROWS-1:0][       SLOTS-1:0]                 lane_bad;
+  entry_t     [ARRAY_ROWS-1:0][       SLOTS-1:0][ARRAY_COLS-1:0] lane_buf;
+  logic       [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0][ COL_IDX_W-1:0] lane_col;
+  logic       [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0][  MX_PTR_W-1:0] lane_mx_ptr;
+  logic       [     SLOTS-1:0]                                   all_done;
+  logic       [     SLOTS-1:0]                                   all_done_nxt;
+  logic       [     SLOTS-1:0]                                   any_bad;
+  logic       [     SLOTS-1:0]                                   any_bad_nxt;
 
   // Preload
-  pre_t                                                       pre;
-  pre_t                                                       pre_nxt;
-  pre_pass_t                                                  pre_pass;
-  pre_pass_t                                                  pre_pass_nxt;
-  logic                                                       rsp_aborted;
-  logic                                                       early_need;
-  logic                                                       early_start;
-  logic       [     SLOTS-1:0]                                lane_pre_begin;
-  logic       [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_r;
-  logic       [ ROW_LINES-1:0][      ROW_W:0]                 pre_row_shadow_r;
-  logic       [     OUT_W-1:0]                                pre_out_r;
-  logic       [     OUT_W-1:0]                                pre_out_held;
-  logic       [     OUT_W-1:0]                                pre_out_sent;
-  logic                                                       pre_out_bad;
-  logic                                                       pre_count_bad;
-  logic                                                       pre_more;
-  logic       [LINE_IDX_W-1:0]                                pre_line;
-  logic       [       ROW_W:0]                                pre_row;
-  logic                                                       pre_req;
-  logic                                                       pre_take;
-  logic       [     ROW_W-1:0]                                pre_req_row;
-  logic       [LINE_IDX_W-1:0]                                pre_req_line;
+  pre_t                                                          pre;
+  pre_t                                                          pre_nxt;
+  pre_pass_t                                                     pre_pass;
+  pre_pass_t                                                     pre_pass_nxt;
+  logic                                                          rsp_aborted;
+  logic                                                          early_need;
+  logic                                                          early_start;
+  logic       [     SLOTS-1:0]                                   lane_pre_begin;
+  logic       [ ROW_LINES-1:0][         ROW_W:0]                 pre_row_r;
+  logic       [ ROW_LINES-1:0][         ROW_W:0]                 pre_row_shadow_r;
+  logic       [     OUT_W-1:0]                                   pre_out_r;
+  logic       [     OUT_W-1:0]                                   pre_out_held;
+  logic       [     OUT_W-1:0]                                   pre_out_sent;
+  logic                                                          pre_out_bad;
+  logic                                                          pre_count_bad;
+  logic                                                          pre_more;
+  logic       [LINE_IDX_W-1:0]                                   pre_line;
+  logic       [       ROW_W:0]                                   pre_row;
+  logic                                                          pre_req;
+  logic                                                          pre_take;
+  logic       [     ROW_W-1:0]                                   pre_req_row;
+  logic       [LINE_IDX_W-1:0]                                   pre_req_line;
 
   // Scratchpad responses
-  logic                                                       rsp_expect;
-  slot_idx_t                                                  rsp_slot;
-  logic       [     ROW_W-1:0]                                rsp_row;
-  logic       [LINE_IDX_W-1:0]                                rsp_line;
-  logic                                                       rsp_write;
-  logic       [ LINE_VALS-1:0][         31:0]                 rsp_data;
+  logic                                                          rsp_expect;
+  slot_idx_t                                                     rsp_slot;
+  logic       [     ROW_W-1:0]                                   rsp_row;
+  logic       [LINE_IDX_W-1:0]                                   rsp_line;
+  logic                                                          rsp_write;
+  logic       [ LINE_VALS-1:0][            31:0]                 rsp_data;
 
   // Preload row sums
-  sum_ctl_t                                                   sum_ctl;
-  sum_ctl_t                                                   sum_ctl_nxt;
-  logic       [SUM_GROUPS-1:0][         31:0]                 sum1_part_r;
-  logic       [          31:0]                                sum2_total_r;
+  sum_ctl_t                                                      sum_ctl;
+  sum_ctl_t                                                      sum_ctl_nxt;
+  logic       [SUM_GROUPS-1:0][            31:0]                 sum1_part_r;
+  logic       [          31:0]                                   sum2_total_r;
 
   // Writeback and stream of the head slot
-  walk_t                                                      walk;
-  walk_t                                                      walk_nxt;
-  logic                                                       wb_req;
-  logic                                                       wb_take;
-  logic                                                       wb_last;
-  logic                                                       st_last;
-  logic                                                       st_row_last;
-  logic                                                       head_out;
-  entry_t     [ARRAY_COLS-1:0]                                row_r;
-  logic                                                       row_load;
-  logic                                                       row_pop;
+  walk_t                                                         walk;
+  walk_t                                                         walk_nxt;
+  logic                                                          wb_req;
+  logic                                                          wb_take;
+  logic                                                          wb_last;
+  logic                                                          st_last;
+  logic                                                          st_row_last;
+  logic                                                          head_out;
+  entry_t     [ARRAY_COLS-1:0]                                   row_r;
+  logic                                                          row_load;
+  logic                                                          row_pop;
 
   // MX records
-  mx_blk_t    [  MX_DEPTH-1:0]                                mx_r;
-  logic       [  MX_DEPTH-1:0]                                mx_valid_r;
-  logic       [  MX_PTR_W-1:0]                                mx_wr_r;
-  logic       [  MX_PTR_W-1:0]                                mx_free_r;
-  col_scale_t [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0]              col_chain;
-  col_scale_t [ARRAY_ROWS-1:1][DRAIN_HALVES-1:0]              col_chain_r;
+  mx_blk_t    [  MX_DEPTH-1:0]                                   mx_r;
+  logic       [  MX_DEPTH-1:0]                                   mx_valid_r;
+  logic       [  MX_PTR_W-1:0]                                   mx_wr_r;
+  logic       [  MX_PTR_W-1:0]                                   mx_free_r;
+  col_scale_t [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0]                 col_chain;
+  col_scale_t [ARRAY_ROWS-1:1][DRAIN_HALVES-1:0]                 col_chain_r;
 
   // Pass done and errors
-  logic                                                       done_fire;
-  logic       [     SLOTS-1:0]                                err_want;
-  logic       [     SLOTS-1:0]                                parity_hit;
-  logic       [ PENDING_W-1:0]                                cksum_pending_r;
-  logic       [     SLOTS-1:0]                                cksum_hit;
+  logic                                                          done_fire;
+  logic       [     SLOTS-1:0]                                   err_want;
+  logic       [     SLOTS-1:0]                                   parity_hit;
+  logic       [ PENDING_W-1:0]                                   cksum_pending_r;
+  logic       [     SLOTS-1:0]                                   cksum_hit;
 
   function automatic logic is_fp(fmt_in_e fmt);
     return FP_ENABLE && (fmt == FMT_E4M3 || fmt == FMT_MXFP4);
@@ -456,8 +456,9 @@ module abx_acc
       .o_q    (pre)
   );
 
-  assign pre_pass_nxt = pre_begin ? '{ctx: i_pass.ctx, tile: i_pass.tile, rows: i_pass.rows} :
-      pre_pass;
+  assign pre_pass_nxt = pre_begin ?
+      '{ctx: i_pass.ctx, tile: i_pass.tile, rows: i_pass.rows}
+      : pre_pass;
 
   abx_vote #(
       .WIDTH($bits(pre_pass_t))
@@ -904,11 +905,11 @@ module abx_acc
 
   // Report a poisoned preload once a preload, against the pass it loads for, and tile-buffer
   // parity at writeback once a pass
-  logic                  poison_want;
-  logic                  pre_err_sent_r;
-  slot_idx_t             err_pick;
-  logic                  err_valid_r;
-  job_err_t              err_r;
+  logic      poison_want;
+  logic      pre_err_sent_r;
+  slot_idx_t err_pick;
+  logic      err_valid_r;
+  job_err_t  err_r;
 
   assign poison_want = rsp_expect && i_pre_rsp.poison && !rsp_aborted && !pre_err_sent_r;
 

@@ -124,7 +124,7 @@ module abx_acc_cvt
   end
 
   // Shift the leading one to the hidden bit, or right into the subnormal range
-  fp_norm_t             norm;
+  fp_norm_t               norm;
   logic     [SHIFT_W-1:0] right;
   logic     [2*MAG_W-1:0] wide;
 

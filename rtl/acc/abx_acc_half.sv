@@ -8,31 +8,31 @@ module abx_acc_half
 #(
     parameter int unsigned COL_BASE = 0
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  lane_slot_t [     SLOTS-1:0]                 i_slot,
-    input  logic       [     SLOTS-1:0]                 i_start,
-    input  logic                                        i_start_keep,
-    input  logic       [     SLOTS-1:0][ ROW_LINES-1:0] i_loaded,
-    input  logic                                        i_pre_valid,
-    input  logic       [    SLOT_W-1:0]                 i_pre_slot,
-    input  logic       [LINE_IDX_W-1:0]                 i_pre_line,
-    input  logic       [ LINE_VALS-1:0][          31:0] i_pre_data,
-    input  drain_t                                      i_drain,
-    input  col_scale_t                                  i_col_scale,
-    input  row_scale_t [  MX_DEPTH-1:0]                 i_row_scale,
-    output logic       [ COL_IDX_W-1:0]                 o_col,
-    output logic       [  MX_PTR_W-1:0]                 o_mx_ptr,
-    output logic       [    SLOT_W-1:0]                 o_cur,
-    output logic                                        o_sum_valid,
-    output logic       [     CHK_W-1:0]                 o_sum,
-    output logic       [    SLOT_W-1:0]                 o_sum_owner,
-    output logic       [PASS_SEQ_W-1:0]                 o_sum_seq,
-    output logic                                        o_sum_last,
-    output logic       [     SLOTS-1:0]                 o_arrived,
-    output logic       [     SLOTS-1:0]                 o_settled,
-    output logic       [     SLOTS-1:0]                 o_bad_set,
-    output entry_t     [     SLOTS-1:0][ HALF_COLS-1:0] o_buf
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  lane_slot_t [     SLOTS-1:0]                i_slot,
+    input  logic       [     SLOTS-1:0]                i_start,
+    input  logic                                       i_start_keep,
+    input  logic       [     SLOTS-1:0][ROW_LINES-1:0] i_loaded,
+    input  logic                                       i_pre_valid,
+    input  logic       [    SLOT_W-1:0]                i_pre_slot,
+    input  logic       [LINE_IDX_W-1:0]                i_pre_line,
+    input  logic       [ LINE_VALS-1:0][         31:0] i_pre_data,
+    input  drain_t                                     i_drain,
+    input  col_scale_t                                 i_col_scale,
+    input  row_scale_t [  MX_DEPTH-1:0]                i_row_scale,
+    output logic       [ COL_IDX_W-1:0]                o_col,
+    output logic       [  MX_PTR_W-1:0]                o_mx_ptr,
+    output logic       [    SLOT_W-1:0]                o_cur,
+    output logic                                       o_sum_valid,
+    output logic       [     CHK_W-1:0]                o_sum,
+    output logic       [    SLOT_W-1:0]                o_sum_owner,
+    output logic       [PASS_SEQ_W-1:0]                o_sum_seq,
+    output logic                                       o_sum_last,
+    output logic       [     SLOTS-1:0]                o_arrived,
+    output logic       [     SLOTS-1:0]                o_settled,
+    output logic       [     SLOTS-1:0]                o_bad_set,
+    output entry_t     [     SLOTS-1:0][HALF_COLS-1:0] o_buf
 );
 
   localparam int unsigned FOLD_LAT = FP_ENABLE ? FP_ADD_LAT : 1;
@@ -59,27 +59,27 @@ module abx_acc_half
   endfunction
 
   // Tile buffer bank
-  entry_t [SLOTS-1:0][HALF_COLS-1:0] buf_r;
+  entry_t [     SLOTS-1:0][HALF_COLS-1:0] buf_r;
 
   // Per-slot progress
-  logic   [SLOTS-1:0]                arrived;
-  logic   [SLOTS-1:0][ BLOCK_W-1:0]  blocks_r;
-  logic   [SLOTS-1:0][FLIGHT_W-1:0]  flight;
-  logic   [SLOTS-1:0]                bad_set;
-  logic   [SLOTS-1:0]                arrived_set;
-  logic   [SLOTS-1:0]                flight_inc;
-  logic   [SLOTS-1:0]                flight_dec;
+  logic   [     SLOTS-1:0]                arrived;
+  logic   [     SLOTS-1:0][  BLOCK_W-1:0] blocks_r;
+  logic   [     SLOTS-1:0][ FLIGHT_W-1:0] flight;
+  logic   [     SLOTS-1:0]                bad_set;
+  logic   [     SLOTS-1:0]                arrived_set;
+  logic   [     SLOTS-1:0]                flight_inc;
+  logic   [     SLOTS-1:0]                flight_dec;
 
   // Arrival side
-  drain_t                            drain_r;
-  logic   [   SLOT_W-1:0]            cur_r;
-  logic   [HALF_IDX_W-1:0]           col_r;
-  logic   [   SLOT_W-1:0]            block_owner;
-  logic                              block_owned;
-  logic   [PASS_SEQ_W-1:0]           block_seq_r;
-  logic                              block_last_r;
-  logic   [    CHK_W-1:0]            row_sum_r;
-  logic   [ MX_PTR_W-1:0]            mx_ptr_r;
+  drain_t                                 drain_r;
+  logic   [    SLOT_W-1:0]                cur_r;
+  logic   [HALF_IDX_W-1:0]                col_r;
+  logic   [    SLOT_W-1:0]                block_owner;
+  logic                                   block_owned;
+  logic   [PASS_SEQ_W-1:0]                block_seq_r;
+  logic                                   block_last_r;
+  logic   [     CHK_W-1:0]                row_sum_r;
+  logic   [  MX_PTR_W-1:0]                mx_ptr_r;
 
   // Register the drain
   always_ff @(posedge i_clk) begin
@@ -552,9 +552,9 @@ module abx_acc_half
     logic [SLOTS-1:0][FLIGHT_W-1:0] flight;
   } slot_ctl_t;
 
-  slot_ctl_t                           slot_ctl;
-  slot_ctl_t                           slot_ctl_nxt;
-  logic      [SLOTS-1:0][BLOCK_W-1:0]  blocks_nxt;
+  slot_ctl_t                          slot_ctl;
+  slot_ctl_t                          slot_ctl_nxt;
+  logic      [SLOTS-1:0][BLOCK_W-1:0] blocks_nxt;
 
   always_comb begin
     slot_ctl_nxt.arrived = arrived;
@@ -645,7 +645,7 @@ module abx_acc_half
   assert property (!(int_valid && fp_valid));
 
   // The fold loop of an entry closes FOLD_LOOP cycles after its read, with no forwarding
-  assert property (stash_pop |-> ##(FOLD_LOOP - 1) write_valid && write_col == $past(
+  assert property (stash_pop |-> ##(FOLD_LOOP-1) write_valid && write_col == $past(
       head_col, FOLD_LOOP - 1
   ) && write_slot == $past(
       head_slot, FOLD_LOOP - 1

@@ -5,30 +5,30 @@ module abx_acc_lane
   import abx_pkg::*;
   import abx_acc_pkg::*;
 (
-    input  logic                                                         i_clk,
-    input  logic                                                         i_rst_n,
-    input  lane_slot_t [       SLOTS-1:0]                                i_slot,
-    input  logic       [       SLOTS-1:0]                                i_start,
-    input  logic                                                         i_start_loaded,
-    input  logic                                                         i_start_keep,
-    input  logic       [       SLOTS-1:0]                                i_pre_begin,
-    input  logic       [       SLOTS-1:0]                                i_release_loads,
-    input  logic                                                         i_pre_valid,
-    input  logic       [      SLOT_W-1:0]                                i_pre_slot,
-    input  logic       [  LINE_IDX_W-1:0]                                i_pre_line,
-    input  logic       [   LINE_VALS-1:0][          31:0]                i_pre_data,
-    input  logic                                                         i_pre_sum_valid,
-    input  logic       [      SLOT_W-1:0]                                i_pre_sum_slot,
-    input  logic       [            31:0]                                i_pre_sum,
-    input  drain_t     [DRAIN_HALVES-1:0]                                i_drain,
-    input  chk_t                                                         i_chk,
-    input  col_scale_t [DRAIN_HALVES-1:0]                                i_col_scale,
-    input  row_scale_t [    MX_DEPTH-1:0]                                i_row_scale,
-    output logic       [DRAIN_HALVES-1:0][ COL_IDX_W-1:0]                o_col,
-    output logic       [DRAIN_HALVES-1:0][  MX_PTR_W-1:0]                o_mx_ptr,
-    output logic       [       SLOTS-1:0]                                o_done,
-    output logic       [       SLOTS-1:0]                                o_bad,
-    output entry_t     [       SLOTS-1:0][ARRAY_COLS-1:0]                o_buf
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  lane_slot_t [       SLOTS-1:0]                 i_slot,
+    input  logic       [       SLOTS-1:0]                 i_start,
+    input  logic                                          i_start_loaded,
+    input  logic                                          i_start_keep,
+    input  logic       [       SLOTS-1:0]                 i_pre_begin,
+    input  logic       [       SLOTS-1:0]                 i_release_loads,
+    input  logic                                          i_pre_valid,
+    input  logic       [      SLOT_W-1:0]                 i_pre_slot,
+    input  logic       [  LINE_IDX_W-1:0]                 i_pre_line,
+    input  logic       [   LINE_VALS-1:0][          31:0] i_pre_data,
+    input  logic                                          i_pre_sum_valid,
+    input  logic       [      SLOT_W-1:0]                 i_pre_sum_slot,
+    input  logic       [            31:0]                 i_pre_sum,
+    input  drain_t     [DRAIN_HALVES-1:0]                 i_drain,
+    input  chk_t                                          i_chk,
+    input  col_scale_t [DRAIN_HALVES-1:0]                 i_col_scale,
+    input  row_scale_t [    MX_DEPTH-1:0]                 i_row_scale,
+    output logic       [DRAIN_HALVES-1:0][ COL_IDX_W-1:0] o_col,
+    output logic       [DRAIN_HALVES-1:0][  MX_PTR_W-1:0] o_mx_ptr,
+    output logic       [       SLOTS-1:0]                 o_done,
+    output logic       [       SLOTS-1:0]                 o_bad,
+    output entry_t     [       SLOTS-1:0][ARRAY_COLS-1:0] o_buf
 );
 
   localparam int unsigned PEND_W = 3;
@@ -46,13 +46,13 @@ module abx_acc_lane
   end
 
   // Per-slot progress
-  logic   [SLOTS-1:0][ROW_LINES-1:0] loaded;
-  logic   [SLOTS-1:0]                bad_r;
-  logic   [SLOTS-1:0][   PEND_W-1:0] sum_pend;
-  logic   [SLOTS-1:0][         31:0] pre_sum_r;
-  logic   [SLOTS-1:0][         31:0] chk_value_r;
-  logic   [SLOTS-1:0]                verified_r;
-  logic   [SLOTS-1:0]                bad_set;
+  logic   [       SLOTS-1:0][ ROW_LINES-1:0]                loaded;
+  logic   [       SLOTS-1:0]                                bad_r;
+  logic   [       SLOTS-1:0][    PEND_W-1:0]                sum_pend;
+  logic   [       SLOTS-1:0][          31:0]                pre_sum_r;
+  logic   [       SLOTS-1:0][          31:0]                chk_value_r;
+  logic   [       SLOTS-1:0]                                verified_r;
+  logic   [       SLOTS-1:0]                                bad_set;
 
   // Fold paths, one per half row
   logic   [DRAIN_HALVES-1:0]                                half_sum_valid;
@@ -146,19 +146,19 @@ module abx_acc_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_valid_r <= 1'b0;
-      first_sum_r <= '0;
+      first_sum_r   <= '0;
       first_owner_r <= '0;
-      first_seq_r <= '0;
-      first_last_r <= 1'b0;
-      first_wait_r <= '0;
+      first_seq_r   <= '0;
+      first_last_r  <= 1'b0;
+      first_wait_r  <= '0;
     end else begin
       if (half_sum_valid[0]) begin
         first_valid_r <= 1'b1;
-        first_sum_r <= half_sum[0];
+        first_sum_r   <= half_sum[0];
         first_owner_r <= half_owner[0];
-        first_seq_r <= half_seq[0];
-        first_last_r <= half_last[0];
-        first_wait_r <= '0;
+        first_seq_r   <= half_seq[0];
+        first_last_r  <= half_last[0];
+        first_wait_r  <= '0;
       end else begin
         if (half_sum_valid[1] || first_timeout) begin
           first_valid_r <= 1'b0;
@@ -292,17 +292,17 @@ module abx_acc_lane
     logic                  check;
   } verify_ctl_t;
 
-  verify_ctl_t                                  verify;
-  verify_ctl_t                                  verify_nxt;
-  entry_t      [DRAIN_HALVES-1:0]               verify_entry_r;
-  logic        [DRAIN_HALVES-1:0][        31:0] verify_sum_r;
-  logic        [       SLOTS-1:0]               fold_done;
-  logic        [       SLOTS-1:0]               verify_want;
-  logic                                         verify_start;
-  logic        [      SLOT_W-1:0]               verify_pick;
-  logic                                         verify_last;
-  logic                                         verify_parity_bad;
-  logic                                         verify_mismatch;
+  verify_ctl_t                          verify;
+  verify_ctl_t                          verify_nxt;
+  entry_t      [DRAIN_HALVES-1:0]       verify_entry_r;
+  logic        [DRAIN_HALVES-1:0][31:0] verify_sum_r;
+  logic        [       SLOTS-1:0]       fold_done;
+  logic        [       SLOTS-1:0]       verify_want;
+  logic                                 verify_start;
+  logic        [      SLOT_W-1:0]       verify_pick;
+  logic                                 verify_last;
+  logic                                 verify_parity_bad;
+  logic                                 verify_mismatch;
 
   always_comb begin
     verify_pick = '0;
@@ -324,8 +324,11 @@ module abx_acc_lane
   // two sums a cycle later, so the buffer reads stay off the adders
   assign verify_start = !verify.busy && (verify_want != '0);
   assign verify_last = verify.entry_valid && verify.entry_last;
-  assign verify_parity_bad = verify.entry_valid &&
-      (entry_bad(verify_entry_r[0]) || entry_bad(verify_entry_r[1]));
+  assign verify_parity_bad = verify.entry_valid && (entry_bad(
+      verify_entry_r[0]
+  ) || entry_bad(
+      verify_entry_r[1]
+  ));
   assign verify_mismatch = verify.check &&
       verify_sum_r[0] + verify_sum_r[1] != pre_sum_r[verify.slot] + chk_value_r[verify.slot];
 

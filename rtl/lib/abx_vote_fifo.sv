@@ -32,7 +32,7 @@ module abx_vote_fifo #(
     logic               ready;
   } ctl_t;
 
-  logic [PLAIN_W-1:0] mem[DEPTH];
+  logic [PLAIN_W-1:0] mem     [DEPTH];
   ctl_t               ctl_nxt;
   ctl_t               ctl;
   logic               push;
@@ -96,7 +96,7 @@ module abx_vote_fifo #(
 
   // Keep the top VOTE_W bits of an entry three times and vote them where they leave
   if (VOTE_W > 0) begin : g_vote
-    (* keep *) logic [2:0][VOTE_W-1:0] vote_mem[DEPTH];
+    (* keep *)logic [2:0][VOTE_W-1:0] vote_mem[DEPTH];
     logic [2:0][VOTE_W-1:0] head;
 
     always_ff @(posedge i_clk) begin

@@ -112,38 +112,38 @@ module tb_acc;
   // ---------------------------------------------------------------------------
   // Accumulator
   // ---------------------------------------------------------------------------
-  logic                      i_pass_valid;
-  logic                      o_pass_ready;
-  pass_t                     i_pass;
-  logic                      i_feed_ready;
-  logic                      i_skip_valid;
-  logic     [PASS_SEQ_W-1:0] i_skip_seq;
+  logic                                        i_pass_valid;
+  logic                                        o_pass_ready;
+  pass_t                                       i_pass;
+  logic                                        i_feed_ready;
+  logic                                        i_skip_valid;
+  logic     [PASS_SEQ_W-1:0]                   i_skip_seq;
   drain_t   [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] i_drain;
-  chk_t     [ARRAY_ROWS-1:0] i_chk;
-  arr_err_t                  i_arr_err;
-  logic                      i_mx_valid;
-  mx_blk_t                   i_mx;
-  logic                      o_sp_valid;
-  logic                      i_sp_ready;
-  sp_req_t                   o_sp_req;
-  logic                      i_sp_rsp_valid;
-  sp_rsp_t                   i_sp_rsp;
-  logic                      o_pre_valid;
-  logic                      i_pre_ready;
-  sp_req_t                   o_pre_req;
-  logic                      i_pre_rsp_valid;
-  sp_rsp_t                   i_pre_rsp;
-  logic                      o_pass_done_valid;
-  logic     [ PASS_ID_W-1:0] o_pass_done_id;
-  logic                      o_pass_done_bad;
-  logic                      o_out_valid;
-  logic                      i_out_ready;
-  acc_out_t                  o_out;
-  logic     [   NUM_CTX-1:0] i_ctx_abort;
-  logic     [   NUM_CTX-1:0] o_ctx_idle;
-  logic                      o_err_valid;
-  job_err_t                  o_err;
-  logic                      o_cnt_cksum;
+  chk_t     [ARRAY_ROWS-1:0]                   i_chk;
+  arr_err_t                                    i_arr_err;
+  logic                                        i_mx_valid;
+  mx_blk_t                                     i_mx;
+  logic                                        o_sp_valid;
+  logic                                        i_sp_ready;
+  sp_req_t                                     o_sp_req;
+  logic                                        i_sp_rsp_valid;
+  sp_rsp_t                                     i_sp_rsp;
+  logic                                        o_pre_valid;
+  logic                                        i_pre_ready;
+  sp_req_t                                     o_pre_req;
+  logic                                        i_pre_rsp_valid;
+  sp_rsp_t                                     i_pre_rsp;
+  logic                                        o_pass_done_valid;
+  logic     [ PASS_ID_W-1:0]                   o_pass_done_id;
+  logic                                        o_pass_done_bad;
+  logic                                        o_out_valid;
+  logic                                        i_out_ready;
+  acc_out_t                                    o_out;
+  logic     [   NUM_CTX-1:0]                   i_ctx_abort;
+  logic     [   NUM_CTX-1:0]                   o_ctx_idle;
+  logic                                        o_err_valid;
+  job_err_t                                    o_err;
+  logic                                        o_cnt_cksum;
 
   abx_acc u_dut (
       .i_clk            (i_clk),
@@ -452,9 +452,9 @@ module tb_acc;
   // ---------------------------------------------------------------------------
   // Sequencer model: passes of a job's K steps, retries and aborts
   // ---------------------------------------------------------------------------
-  pass_rec                  inflight           [int];
-  pass_rec                  issue_q            [      $];
-  pass_rec                  stream_q           [      $];
+  pass_rec                  inflight            [int];
+  pass_rec                  issue_q             [      $];
+  pass_rec                  stream_q            [      $];
   logic     [PASS_ID_W-1:0] next_id = '0;
   int                       done_bad = 0;
   int                       outcome_bad = 0;
@@ -463,10 +463,10 @@ module tb_acc;
   int                       passes_done = 0;
   int                       cksum_pulses = 0;
   int                       bad_passes = 0;
-  job_err_t                 err_log            [      $];
-  bit                       tile_busy          [  TILES];
+  job_err_t                 err_log             [      $];
+  bit                       tile_busy           [  TILES];
   bit                       presented = 1'b0;
-  bit                       job_stop           [NUM_CTX];
+  bit                       job_stop            [NUM_CTX];
   int                       out_ready_pct = 80;
   int                       fault_col_pick = -1;
 
@@ -849,7 +849,9 @@ module tb_acc;
     case (p.fault)
       FAULT_TILE_PARITY: begin
         // Break the parity of the last entry of line 0 once lane 0 starts folding its half
-        while (!lane0_folds((LINE_VALS - 1) / HALF_COLS, slot) && cycle - start < TIMEOUT) begin
+        while (!lane0_folds(
+            (LINE_VALS - 1) / HALF_COLS, slot
+        ) && cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end
         @(negedge i_clk);
@@ -871,8 +873,8 @@ module tb_acc;
         int bit_index;
         int entry;
         int half;
-        bit_index = (p.fault == FAULT_STASH_COL) ?
-            33 + $urandom_range(0, HALF_IDX_W - 1) : $urandom_range(0, 32);
+        bit_index = (p.fault == FAULT_STASH_COL) ? 33 + $urandom_range(0, HALF_IDX_W - 1) :
+            $urandom_range(0, 32);
         half = $urandom_range(0, 1);
         @(negedge i_clk);
         if (half == 0) begin
@@ -1052,7 +1054,8 @@ module tb_acc;
           if (fault != FAULT_NONE && tm == tiles_m - 1 && tn == 0 && s == fault_step) begin
             p.fault = fault;
             p.fault_row = $urandom_range(0, int'(p.pass.rows) - 1);
-            p.fault_col = (fault_col_pick >= 0) ? fault_col_pick : $urandom_range(0, ARRAY_COLS - 1);
+            p.fault_col = (fault_col_pick >= 0) ? fault_col_pick :
+                $urandom_range(0, ARRAY_COLS - 1);
             if (fault == FAULT_POISON) begin
               poison_line[psum_addr(tile, int'(p.pass.rows)-1, 0)] = 1'b1;
             end

@@ -41,13 +41,13 @@ task automatic run_fault(string name, fmt_in_e fmt, fault_e fault, bit single = 
             $urandom_range(1, ARRAY_COLS), 1, $urandom_range(1, K_STEP), fault, 0);
   end else if (preload_fault) begin
     // Preload every row, so the preload lasts past the moment of the upset
-    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M),
-            $urandom_range(1, TILES_N), ARRAY_ROWS, $urandom_range(1, ARRAY_COLS), 2,
-            $urandom_range(1, K_STEP), fault, 1);
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M), $urandom_range(
+            1, TILES_N), ARRAY_ROWS, $urandom_range(1, ARRAY_COLS), 2, $urandom_range(1, K_STEP),
+            fault, 1);
   end else begin
-    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M),
-            $urandom_range(1, TILES_N), $urandom_range(1, ARRAY_ROWS), $urandom_range(
-            1, ARRAY_COLS), 2, $urandom_range(1, K_STEP), fault, 1);
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, $urandom_range(1, TILES_M), $urandom_range(
+            1, TILES_N), $urandom_range(1, ARRAY_ROWS), $urandom_range(1, ARRAY_COLS), 2,
+            $urandom_range(1, K_STEP), fault, 1);
   end
   drain_passes(name);
   repeat (4) @(posedge i_clk);
@@ -134,8 +134,7 @@ task automatic run_skip(string name, fmt_in_e fmt);
   // Queue a clean pass, then one of the job to abort
   first = make_pass(other, fmt, 0, ARRAY_ROWS, ARRAY_COLS, K_STEP, 1'b1, 1'b1, 0, 0, 1'b1, 1'b1);
   issue(first, 1'b0);
-  dropped = make_pass(ctx, fmt, 1, ARRAY_ROWS, ARRAY_COLS, K_STEP, 1'b1, 1'b1, 0, 0, 1'b1,
-                      1'b1);
+  dropped = make_pass(ctx, fmt, 1, ARRAY_ROWS, ARRAY_COLS, K_STEP, 1'b1, 1'b1, 0, 0, 1'b1, 1'b1);
   dropped.dropped = 1'b1;
   issue(dropped, 1'b0);
   start = cycle;
@@ -171,8 +170,22 @@ task automatic run_false_skip(string name, fmt_in_e fmt);
   int      start;
   pass_rec live;
   bad_before = done_bad + outcome_bad + data_bad + beat_bad;
-  live = make_pass(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, 0, ARRAY_ROWS, ARRAY_COLS,
-                   K_STEP, 1'b1, 1'b1, 0, 0, 1'b1, 1'b1);
+  live = make_pass(
+      ctx_t'($urandom_range(
+          0, NUM_CTX - 1
+      )),
+      fmt,
+      0,
+      ARRAY_ROWS,
+      ARRAY_COLS,
+      K_STEP,
+      1'b1,
+      1'b1,
+      0,
+      0,
+      1'b1,
+      1'b1
+  );
   issue(live, 1'b0);
   start = cycle;
   while (!live.accepted && cycle - start < TIMEOUT) @(posedge i_clk);
@@ -290,7 +303,8 @@ task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
     VOTE_HALF_SLOTS: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[1].u_half.u_slot_ctl)
     VOTE_OWNER: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.u_owner)
     VOTE_VERIFY: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_verify)
-    VOTE_INT_ADD: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[0].u_half.g_int_add[1].u_ctl)
+    VOTE_INT_ADD:
+    `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[0].u_half.g_int_add[1].u_ctl)
     VOTE_PRELOAD_PASS: `ACC_VOTE_UPSET(u_dut.u_pre_pass)
     VOTE_RSP_TRACK: `ACC_VOTE_UPSET(u_dut.g_rsp_track[1].u_stage)
     VOTE_STASH_WRITE_PTR:
@@ -353,8 +367,8 @@ task automatic run_stash_slot_upset(fmt_in_e fmt);
   errs_before = err_log.size();
   live = 1'b0;
   fork
-    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS,
-            ARRAY_COLS, 2, K_STEP, FAULT_NONE, 0);
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS, ARRAY_COLS,
+            2, K_STEP, FAULT_NONE, 0);
   join_none
   @(negedge i_clk);
   start = cycle;
@@ -412,8 +426,8 @@ task automatic run_slot_rate(string name, fmt_in_e fmt, int k_steps, int k_last)
   array_idle = 0;
   fork
     begin
-      run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS,
-              ARRAY_COLS, k_steps, k_last, FAULT_NONE, 0);
+      run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS, ARRAY_COLS,
+              k_steps, k_last, FAULT_NONE, 0);
       drain_passes(name);
       stop = 1'b1;
     end
@@ -435,8 +449,8 @@ task automatic run_slot_rate(string name, fmt_in_e fmt, int k_steps, int k_last)
       "%s: %0d passes, %0d cycles waiting for a free slot and %0d for a preload, array busy %0d and idle %0d cycles between passes (%0.1f %%)",
       name, passes, waits, refusals, array_busy, array_idle,
       100.0 * array_idle / (array_busy + array_idle));
-  sp_ready_pct = 95;
-  out_ready_pct = 80;
+  sp_ready_pct   = 95;
+  out_ready_pct  = 80;
   feed_ready_pct = 80;
   report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
 endtask
@@ -465,8 +479,8 @@ task automatic run_full_rate(string name, fmt_in_e fmt);
   pass_cycles = (fmt == FMT_INT8 || fmt == FMT_E4M3) ? K_STEP : K_STEP / 2;
   fork
     begin
-      run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS,
-              ARRAY_COLS, 3, K_STEP, FAULT_NONE, 0);
+      run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS, ARRAY_COLS,
+              3, K_STEP, FAULT_NONE, 0);
       drain_passes(name);
       stop = 1'b1;
     end
