@@ -74,9 +74,11 @@ module abx_vote_fifo #(
     ctl_nxt.ready = ctl_nxt.count != FULL_COUNT;
   end
 
-  // Vote pointers and occupancy, since one upset there loses or repeats entries
+  // Vote pointers and occupancy, since one upset there loses or repeats entries. Reset
+  // leaves the FIFO empty and ready.
   abx_vote #(
-      .WIDTH($bits(ctl_t))
+      .WIDTH($bits(ctl_t)),
+      .RESET($bits(ctl_t)'(1))
   ) u_ctl (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
