@@ -559,11 +559,9 @@ module abx_top
     .o_stray_id         (wdma_stray_id)
   );
 
-  // Idle scratchpad ports of the feeder's scale reads and the accumulator's preload
+  // Idle scratchpad port of the feeder's scale reads
   assign sp_req_valid[SP_FEED_MX] = 1'b0;
   assign sp_req[SP_FEED_MX]       = '0;
-  assign sp_req_valid[SP_ACC_PRE] = 1'b0;
-  assign sp_req[SP_ACC_PRE]       = '0;
 
   // Scratchpad
   abx_spad u_spad (
@@ -647,6 +645,11 @@ module abx_top
     .o_sp_req           (sp_req[SP_ACC]),
     .i_sp_rsp_valid     (sp_rsp_valid[SP_ACC]),
     .i_sp_rsp           (sp_rsp[SP_ACC]),
+    .o_pre_valid        (sp_req_valid[SP_ACC_PRE]),
+    .i_pre_ready        (sp_req_ready[SP_ACC_PRE]),
+    .o_pre_req          (sp_req[SP_ACC_PRE]),
+    .i_pre_rsp_valid    (sp_rsp_valid[SP_ACC_PRE]),
+    .i_pre_rsp          (sp_rsp[SP_ACC_PRE]),
     .o_pass_done_valid  (pass_done_valid),
     .o_pass_done_id     (pass_done_id),
     .o_pass_done_bad    (pass_done_bad),
