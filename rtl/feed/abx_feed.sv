@@ -23,6 +23,11 @@ module abx_feed
     output sp_req_t                   o_spb_req,
     input  logic                      i_spb_rsp_valid,
     input  sp_rsp_t                   i_spb_rsp,
+    output logic                      o_spmx_valid,
+    input  logic                      i_spmx_ready,
+    output sp_req_t                   o_spmx_req,
+    input  logic                      i_spmx_rsp_valid,
+    input  sp_rsp_t                   i_spmx_rsp,
     output a_op_t    [ARRAY_ROWS-1:0] o_a,
     output b_op_t    [ARRAY_COLS-1:0] o_b,
     output bsum_t                     o_bsum,
@@ -33,7 +38,8 @@ module abx_feed
     output logic                      o_skip_valid,
     output logic     [PASS_SEQ_W-1:0] o_skip_seq,
     output logic                      o_err_valid,
-    output job_err_t                  o_err
+    output job_err_t                  o_err,
+    output logic                      o_busy
 );
 
   localparam int unsigned TAIL = ((ARRAY_ROWS > ARRAY_COLS + 1) ? ARRAY_ROWS : ARRAY_COLS + 1) + 1;
@@ -51,12 +57,17 @@ module abx_feed
     logic [PASS_PTR_W-1:0] gen_b;
     logic [PASS_PTR_W-1:0] write_a;
     logic [PASS_PTR_W-1:0] write_b;
+    logic [PASS_PTR_W-1:0] gen_scale_a;
+    logic [PASS_PTR_W-1:0] gen_scale_b;
+    logic [PASS_PTR_W-1:0] write_scale_a;
+    logic [PASS_PTR_W-1:0] write_scale_b;
     logic [PASS_SLOTS-1:0] kill;
   } ptr_t;
 
   // Emitter state, triplicated as well
   typedef struct packed {
     logic                  drain_active;
+    logic                  in_pass;
     logic [SLOT_W:0]       chunk_slots;
     logic [SLOT_W-1:0]     slot;
     logic [KSTEP_W-1:0]    step;
@@ -64,8 +75,6 @@ module abx_feed
     fmt_in_e               fmt;
     logic [PASS_SEQ_W-1:0] seq;
     ctx_t                  ctx;
-    logic                  slow;
-    logic                  gap_done;
     logic [SPAN_W-1:0]     span;
   } emit_t;
 
@@ -73,7 +82,6 @@ module abx_feed
     emit_t value;
     value = '0;
     value.fmt = FMT_INT8;
-    value.gap_done = 1'b1;
     value.span = SPAN_W'(MIN_SPAN);
     return value;
   endfunction
@@ -108,11 +116,25 @@ module abx_feed
   logic                             rsp_b_pop;
   rsp_t                             rsp_b;
 
+  // Scale walkers and port
+  logic                             gen_scale_a_done;
+  logic                             gen_scale_b_done;
+  logic                             rsp_mx_valid;
+  logic                             rsp_mx_pop;
+  rsp_t                             rsp_mx;
+  logic                             scales_past;
+
   // Transpose buffers
   logic                             write_a_end;
   logic                             write_b_end;
+  logic                             write_scale_a_end;
+  logic                             write_scale_b_end;
   logic                             poison_a;
   logic                             poison_b;
+  logic                             poison_scale_a;
+  logic                             poison_scale_b;
+  logic                             scale_a_pop;
+  logic                             scale_b_pop;
   logic                             fill_a_complete;
   logic       [PASS_IDX_W-1:0]      fill_a_owner;
   logic                             fill_b_complete;
@@ -148,8 +170,10 @@ module abx_feed
   logic                             slot_block_last;
   logic                             slot_first;
   logic                             slot_last;
+  logic                             span_met;
   logic                             emit;
   logic                             chunk_end;
+  logic                             busy_r;
 
   // Slot stage
   op_ctrl_t                         ctrl_nxt;
@@ -283,6 +307,10 @@ module abx_feed
     ptr_nxt.gen_b = ptr.gen_b + PASS_PTR_W'(gen_b_done);
     ptr_nxt.write_a = ptr.write_a + PASS_PTR_W'(write_a_end);
     ptr_nxt.write_b = ptr.write_b + PASS_PTR_W'(write_b_end);
+    ptr_nxt.gen_scale_a = ptr.gen_scale_a + PASS_PTR_W'(gen_scale_a_done);
+    ptr_nxt.gen_scale_b = ptr.gen_scale_b + PASS_PTR_W'(gen_scale_b_done);
+    ptr_nxt.write_scale_a = ptr.write_scale_a + PASS_PTR_W'(write_scale_a_end);
+    ptr_nxt.write_scale_b = ptr.write_scale_b + PASS_PTR_W'(write_scale_b_end);
     if (skip || (transfer && ptr.chunk == emit_chunk_final)) begin
       ptr_nxt.emit  = ptr.emit + 1'b1;
       ptr_nxt.chunk = '0;
@@ -311,8 +339,7 @@ module abx_feed
   // Line requests for A
   abx_feed_gen #(
       .PITCH_BUFFERED(A_PITCH_NT),
-      .PITCH_DIRECT  (A_PITCH_T),
-      .PITCH_SCALE_K (MX_PITCH_A_T)
+      .PITCH_DIRECT  (A_PITCH_T)
   ) u_gen_a (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -354,6 +381,12 @@ module abx_feed
       .o_rsp_pop       (rsp_a_pop),
       .o_pass_end      (write_a_end),
       .o_poison        (poison_a),
+      .i_scale_rsp_valid(rsp_mx_valid && rsp_mx.op.side == SIDE_A),
+      .i_scale_rsp     (rsp_mx),
+      .i_scale_view    (fill_view_a[rsp_mx.op.tidx]),
+      .o_scale_rsp_pop (scale_a_pop),
+      .o_scale_pass_end(write_scale_a_end),
+      .o_scale_poison  (poison_scale_a),
       .o_fill_complete (fill_a_complete),
       .o_fill_owner    (fill_a_owner),
       .o_scale_complete(scale_a_complete),
@@ -371,8 +404,7 @@ module abx_feed
   // Line requests for B, the same machinery with the B view
   abx_feed_gen #(
       .PITCH_BUFFERED(B_PITCH_T),
-      .PITCH_DIRECT  (B_PITCH_NT),
-      .PITCH_SCALE_K (MX_PITCH_B_T)
+      .PITCH_DIRECT  (B_PITCH_NT)
   ) u_gen_b (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -414,6 +446,12 @@ module abx_feed
       .o_rsp_pop       (rsp_b_pop),
       .o_pass_end      (write_b_end),
       .o_poison        (poison_b),
+      .i_scale_rsp_valid(rsp_mx_valid && rsp_mx.op.side == SIDE_B),
+      .i_scale_rsp     (rsp_mx),
+      .i_scale_view    (fill_view_b[rsp_mx.op.tidx]),
+      .o_scale_rsp_pop (scale_b_pop),
+      .o_scale_pass_end(write_scale_b_end),
+      .o_scale_poison  (poison_scale_b),
       .o_fill_complete (fill_b_complete),
       .o_fill_owner    (fill_b_owner),
       .o_scale_complete(scale_b_complete),
@@ -428,6 +466,96 @@ module abx_feed
       .o_scale         (scale_b)
   );
 
+  // Scale lines of MXFP4 passes on their own port, all of a pass's A lines
+  // and then its B lines, pass after pass. A pass without scales sends an
+  // end marker for each side, so that the writers keep count.
+  if (FP_ENABLE) begin : g_scale
+    logic       op_scale_a_valid;
+    logic       op_scale_b_valid;
+    logic       op_scale_ready;
+    op_t        op_scale_a;
+    op_t        op_scale_b;
+    line_addr_t addr_scale_a;
+    line_addr_t addr_scale_b;
+
+    abx_feed_gen #(
+        .PITCH_SCALE_K(MX_PITCH_A_T),
+        .SCALES       (1'b1),
+        .SIDE         (SIDE_A)
+    ) u_gen_scale_a (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_pass_valid(ptr.gen_scale_a != ptr.head && ptr.gen_scale_a == ptr.gen_scale_b),
+        .i_pass_idx  (ptr.gen_scale_a[PASS_IDX_W-1:0]),
+        .i_view      (gen_view_a[ptr.gen_scale_a[PASS_IDX_W-1:0]]),
+        .o_pass_done (gen_scale_a_done),
+        .o_op_valid  (op_scale_a_valid),
+        .i_op_ready  (op_scale_ready),
+        .o_op        (op_scale_a),
+        .o_addr      (addr_scale_a)
+    );
+
+    abx_feed_gen #(
+        .PITCH_SCALE_K(MX_PITCH_B_T),
+        .SCALES       (1'b1),
+        .SIDE         (SIDE_B)
+    ) u_gen_scale_b (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_pass_valid(ptr.gen_scale_b != ptr.gen_scale_a),
+        .i_pass_idx  (ptr.gen_scale_b[PASS_IDX_W-1:0]),
+        .i_view      (gen_view_b[ptr.gen_scale_b[PASS_IDX_W-1:0]]),
+        .o_pass_done (gen_scale_b_done),
+        .o_op_valid  (op_scale_b_valid),
+        .i_op_ready  (op_scale_ready),
+        .o_op        (op_scale_b),
+        .o_addr      (addr_scale_b)
+    );
+
+    abx_feed_port u_port_mx (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_op_valid    (op_scale_a_valid || op_scale_b_valid),
+        .o_op_ready    (op_scale_ready),
+        .i_op          (op_scale_a_valid ? op_scale_a : op_scale_b),
+        .i_addr        (op_scale_a_valid ? addr_scale_a : addr_scale_b),
+        .o_sp_valid    (o_spmx_valid),
+        .i_sp_ready    (i_spmx_ready),
+        .o_sp_req      (o_spmx_req),
+        .i_sp_rsp_valid(i_spmx_rsp_valid),
+        .i_sp_rsp      (i_spmx_rsp),
+        .o_rsp_valid   (rsp_mx_valid),
+        .i_rsp_pop     (rsp_mx_pop),
+        .o_rsp         (rsp_mx)
+    );
+
+    // Hand each line to its side's buffer
+    assign rsp_mx_pop = rsp_mx.op.side == SIDE_A ? scale_a_pop : scale_b_pop;
+
+    // A pass starts once both scale writers are past it
+    assign scales_past = ptr.write_scale_a != ptr.emit && ptr.write_scale_b != ptr.emit;
+
+`ifndef SYNTHESIS
+    // The walkers take turns, never both at once
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(op_scale_a_valid && op_scale_b_valid));
+`endif
+  end else begin : g_no_scale
+    assign gen_scale_a_done = 1'b0;
+    assign gen_scale_b_done = 1'b0;
+    assign rsp_mx_valid = 1'b0;
+    assign rsp_mx_pop = 1'b0;
+    assign rsp_mx = '0;
+    assign scales_past = 1'b1;
+    assign o_spmx_valid = 1'b0;
+    assign o_spmx_req = '0;
+
+    // No scale port without FP formats
+    logic unused_mx;
+    assign unused_mx = ^{i_spmx_ready, i_spmx_rsp_valid, i_spmx_rsp, scale_a_pop, scale_b_pop,
+                         rsp_mx_pop};
+  end
+
   // Next chunk to emit
   assign emit_idx = ptr.emit[PASS_IDX_W-1:0];
   assign emit_fmt = table_fixed[emit_idx].fmt;
@@ -440,9 +568,9 @@ module abx_feed
 
   assign chunk_ready = fill_a_complete && fill_a_owner == emit_idx &&
       fill_b_complete && fill_b_owner == emit_idx &&
-      (!emit_mx || ptr.chunk != '0 ||
+      (ptr.chunk != '0 || (scales_past && (!emit_mx ||
        (scale_a_complete && scale_a_owner == emit_idx &&
-        scale_b_complete && scale_b_owner == emit_idx));
+        scale_b_complete && scale_b_owner == emit_idx))));
 
   // Hand a chunk over as the previous one sends its last slot
   assign chunk_end = emit && ({1'b0, em.slot} + 1'b1) == em.chunk_slots;
@@ -453,9 +581,9 @@ module abx_feed
       (!em.drain_active || chunk_end);
   assign transfer_scale = transfer && emit_mx && ptr.chunk == '0;
 
-  // Drop a killed pass once both writers are past it
+  // Drop a killed pass once every writer is past it
   assign skip = emit_valid && ptr.kill[emit_idx] && ptr.write_a != ptr.emit &&
-      ptr.write_b != ptr.emit;
+      ptr.write_b != ptr.emit && scales_past;
 
   // Name a dropped pass to the accumulator, which then retires it without drains. The
   // report is voted because a lost one hangs an accumulator slot and a false one cuts a
@@ -486,7 +614,6 @@ module abx_feed
       em_nxt.seq = table_fixed[emit_idx].seq;
       em_nxt.ctx = emit_ctx;
       em_nxt.pass_slots = emit_slots;
-      em_nxt.slow = emit_mx;
     end
     if (transfer) begin
       em_nxt.drain_active = 1'b1;
@@ -503,7 +630,9 @@ module abx_feed
       em_nxt.slot = em.slot + 1'b1;
       em_nxt.step = em.step + 1'b1;
     end
-    em_nxt.gap_done = !emit;
+    if (emit) begin
+      em_nxt.in_pass = !slot_pass_last;
+    end
     if (emit && slot_last) begin
       em_nxt.span = SPAN_W'(1);
     end else if (em.span != SPAN_W'(MIN_SPAN)) begin
@@ -530,9 +659,21 @@ module abx_feed
   assign slot_first = fp ? slot_block_first : em.step == '0;
   assign slot_last = fp ? slot_block_last : slot_pass_last;
 
-  // Pairs every other cycle in slow mode, drains at least MIN_SPAN apart
-  assign emit = em.drain_active && (!em.slow || em.gap_done) &&
-      (!slot_last || em.span == SPAN_W'(MIN_SPAN));
+  // Hold an end tag until the cell's previous drain is far enough back.
+  // A short INT pass thus waits before its last slot, not after it.
+  assign span_met = em.span == SPAN_W'(MIN_SPAN) || (mx && em.span >= SPAN_W'(MX_SPAN));
+  assign emit = em.drain_active && (!slot_last || span_met);
+
+  // Array busy from a pass's first slot to its last
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+    end else begin
+      busy_r <= emit || em.in_pass;
+    end
+  end
+
+  assign o_busy = busy_r;
 
   // Feed NaN elements as zero, keeping a parity error visible
   always_comb begin
@@ -637,6 +778,9 @@ module abx_feed
     if (poison_b) begin
       poison_found[table_fixed[rsp_b.op.tidx].ctx] = 1'b1;
     end
+    if (poison_scale_a || poison_scale_b) begin
+      poison_found[table_fixed[rsp_mx.op.tidx].ctx] = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -696,13 +840,21 @@ module abx_feed
   assert property (i_pass_valid && !(o_pass_ready && i_acc_ready) |=> i_pass_valid && $stable(
       i_pass
   ));
-  // Drains of a cell at least MIN_SPAN cycles apart
-  assert property (ctrl_nxt.last |-> em.span == SPAN_W'(MIN_SPAN));
+  // Drains of a cell at least MIN_SPAN cycles apart, MX_SPAN in MXFP4
+  assert property (ctrl_nxt.last |-> em.span == SPAN_W'(MIN_SPAN) ||
+                   (ctrl_nxt.fmt == FMT_MXFP4 && em.span >= SPAN_W'(MX_SPAN)));
+  // Busy exactly while a pass is on the array
+  assert property (emit |=> o_busy);
+  assert property (ctrl_r.valid |-> o_busy);
   // Pointers stay ordered: emitter, writers, generators, head
   assert property (ptr.write_a - ptr.emit <= ptr.gen_a - ptr.emit);
   assert property (ptr.write_b - ptr.emit <= ptr.gen_b - ptr.emit);
   assert property (ptr.gen_a - ptr.emit <= ptr.head - ptr.emit);
   assert property (ptr.gen_b - ptr.emit <= ptr.head - ptr.emit);
+  assert property (ptr.write_scale_a - ptr.emit <= ptr.gen_scale_a - ptr.emit);
+  assert property (ptr.write_scale_b - ptr.emit <= ptr.gen_scale_b - ptr.emit);
+  assert property (ptr.gen_scale_b - ptr.emit <= ptr.gen_scale_a - ptr.emit);
+  assert property (ptr.gen_scale_a - ptr.emit <= ptr.head - ptr.emit);
   // A pass that started is never dropped
   assert property (transfer |-> !skip);
   // The last slot of a pass is the last slot of its chunk

@@ -9,7 +9,10 @@ module abx_feed_gen
     parameter int unsigned PITCH_BUFFERED = 1,
     parameter int unsigned PITCH_DIRECT   = 1,
     // Lines between scale rows of a K-major scale matrix
-    parameter int unsigned PITCH_SCALE_K  = 1
+    parameter int unsigned PITCH_SCALE_K  = 1,
+    // Walk the E8M0 scale lines of MXFP4 passes instead of the elements
+    parameter bit          SCALES         = 1'b0,
+    parameter logic        SIDE           = SIDE_A
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,8 +35,6 @@ module abx_feed_gen
 
   // Walk through a pass, triplicated against upsets
   typedef struct packed {
-    logic               in_pass;
-    logic               scale_phase;
     logic [CHUNK_W-1:0] chunk;
     logic [INDEX_W-1:0] index;
   } walk_t;
@@ -44,6 +45,7 @@ module abx_feed_gen
   logic                   mx;
   logic                   pair;
   logic                   scale_phase;
+  logic                   marker;
   logic [    INDEX_W-1:0] count;
   logic [    INDEX_W-1:0] elems;
   logic [    CHUNK_W-1:0] chunk_final;
@@ -56,7 +58,9 @@ module abx_feed_gen
 
   assign mx = FP_ENABLE && i_view.fmt == FMT_MXFP4;
   assign pair = is_pair(i_view.fmt);
-  assign scale_phase = walk.in_pass ? walk.scale_phase : mx;
+  assign scale_phase = SCALES;
+  // A scale walker sends only an end marker for a pass without scales
+  assign marker = i_view.kill || (SCALES && !mx);
   assign chunk_final = last_chunk(i_view.fmt, i_view.k_len);
   assign blocks = (BLOCK_W + 1)'((i_view.k_len + KSTEP_W'(BLOCK_ELEMS - 1)) >> $clog2(BLOCK_ELEMS));
   assign tile_bytes = pair ? i_view.tile >> 1 : i_view.tile;
@@ -104,7 +108,8 @@ module abx_feed_gen
     o_op = '0;
     o_op.tidx = i_pass_idx;
     o_op.chunk = walk.chunk;
-    if (i_view.kill) begin
+    o_op.side = SIDE;
+    if (marker) begin
       o_op.kind = OP_END;
       o_op.last = 1'b1;
       o_op.pass_end = 1'b1;
@@ -112,6 +117,7 @@ module abx_feed_gen
       o_op.kind = OP_SCALE;
       o_op.dest = DEST_W'(walk.index);
       o_op.last = op_last;
+      o_op.pass_end = op_last;
     end else begin
       o_op.kind = OP_ELEM;
       o_op.dest = DEST_W'(walk.index);
@@ -125,23 +131,17 @@ module abx_feed_gen
   assign take = o_op_valid && i_op_ready;
   assign o_pass_done = take && o_op.pass_end;
 
-  // Step through the scale lines, then chunk by chunk
+  // Step line by line, chunk by chunk
   always_comb begin
     walk_nxt = walk;
     if (take) begin
       if (o_op.pass_end) begin
         walk_nxt = '0;
       end else begin
-        walk_nxt.in_pass = 1'b1;
         if (op_last) begin
           walk_nxt.index = '0;
-          if (scale_phase) begin
-            walk_nxt.scale_phase = 1'b0;
-          end else begin
-            walk_nxt.chunk = walk.chunk + 1'b1;
-          end
+          walk_nxt.chunk = walk.chunk + 1'b1;
         end else begin
-          walk_nxt.scale_phase = scale_phase;
           walk_nxt.index = walk.index + 1'b1;
         end
       end
@@ -163,8 +163,10 @@ module abx_feed_gen
   default disable iff (!i_rst_n);
 
   // A pass always has a line to read in every step
-  assert property (o_op_valid && !i_view.kill |-> count != '0);
-  assert property (o_op_valid && !i_view.kill && !scale_phase |-> walk.chunk <= chunk_final);
+  assert property (o_op_valid && !marker |-> count != '0);
+  assert property (o_op_valid && !marker && !scale_phase |-> walk.chunk <= chunk_final);
+  // A scale walk is one step long
+  assert property (o_op_valid && scale_phase |-> walk.chunk == '0);
 `endif
 
 endmodule

@@ -32,8 +32,10 @@ package abx_feed_pkg;
   // Element count in a chunk, pairs count twice
   localparam int unsigned CHUNK_ELEMS_W = SLOT_W + 2;
 
-  // Drains of one cell are at least this many cycles apart
+  // Drains of one cell are at least this many cycles apart, and MXFP4 block
+  // ends at least MX_SPAN, which fills a half row's drain tree
   localparam int unsigned MIN_SPAN = 32;
+  localparam int unsigned MX_SPAN = 16;
   localparam int unsigned SPAN_W = $clog2(MIN_SPAN + 1);
 
   // Responses held per scratchpad port, enough to cover the read latency
@@ -50,6 +52,10 @@ package abx_feed_pkg;
   // Check bits of a request tag
   localparam int unsigned OP_CHECK_W = abx_secded_pkg::CHECK_W;
 
+  // Operand sides of a scale line
+  localparam logic SIDE_A = 1'b0;
+  localparam logic SIDE_B = 1'b1;
+
   // Line requests in flight
   typedef enum logic [1:0] {
     OP_ELEM  = 2'd0,
@@ -64,6 +70,7 @@ package abx_feed_pkg;
     logic [CHUNK_W-1:0]    chunk;
     logic                  last;
     logic                  pass_end;
+    logic                  side;
   } op_t;
 
   typedef struct packed {

@@ -32,11 +32,17 @@ module abx_feed_port
   localparam int unsigned REQ_BITS = OP_BITS + $bits(line_addr_t);
   localparam int unsigned REQ_CHECK_W = ((REQ_BITS + DATA_W - 1) / DATA_W) * CHECK_W;
 
-  // Request control, pipe valids and credits, triplicated against upsets
+  // The FIFO and the head register hold RSP_DEPTH responses together
+  localparam int unsigned FIFO_DEPTH = RSP_DEPTH - 1;
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  // Request control, pipe valids, credits and the head's valid,
+  // triplicated against upsets
   typedef struct packed {
     logic                   req_valid;
     logic [RSP_COUNT_W-1:0] reserved;
     logic [SPAD_RD_LAT-1:0] pipe_valid;
+    logic                   head_valid;
   } ctl_t;
 
   ctl_t                         ctl_nxt;
@@ -61,10 +67,22 @@ module abx_feed_port
   logic                         arrive;
   op_t                          arrive_op;
   rsp_t                         arrive_rsp;
+  logic                         fifo_push;
   logic                         fifo_ready;
-  logic       [RSP_COUNT_W-1:0] fifo_count;
-  rsp_t                         head_rsp;
+  logic                         fifo_valid;
+  logic                         fifo_pop;
+  logic       [FIFO_COUNT_W-1:0] fifo_count;
+  rsp_t                         fifo_rsp;
+
+  // Head register, its tag corrected on the way in and voted
+  logic                         head_load;
+  rsp_t                         head_in;
+  op_t                          head_op_in;
+  op_t                          head_op_nxt;
   op_t                          head_op;
+  logic                         head_poison_r;
+  logic       [ LINE_BYTES-1:0] head_parity_r;
+  line_t                        head_data_r;
 
   // Encode the request as it is taken
   abx_feed_ecc_enc #(
@@ -105,6 +123,11 @@ module abx_feed_port
     end
     ctl_nxt.reserved = ctl.reserved + RSP_COUNT_W'(take) - RSP_COUNT_W'(o_rsp_valid && i_rsp_pop);
     ctl_nxt.pipe_valid = {ctl.pipe_valid[SPAD_RD_LAT-2:0], issue};
+    if (head_load) begin
+      ctl_nxt.head_valid = 1'b1;
+    end else if (i_rsp_pop) begin
+      ctl_nxt.head_valid = 1'b0;
+    end
   end
 
   abx_vote #(
@@ -174,33 +197,67 @@ module abx_feed_port
   logic unused;
   assign unused = ^{i_sp_rsp.corrected, req_op, arrive_op};
 
+  // Hold responses behind the head; an arrival goes straight to a free
+  // head when nothing waits
+  assign head_load = (fifo_valid || arrive) && (!ctl.head_valid || i_rsp_pop);
+  assign fifo_pop = fifo_valid && (!ctl.head_valid || i_rsp_pop);
+  assign fifo_push = arrive && (fifo_valid || (ctl.head_valid && !i_rsp_pop));
+
   abx_feed_fifo #(
       .WIDTH($bits(rsp_t)),
-      .DEPTH(RSP_DEPTH)
+      .DEPTH(FIFO_DEPTH)
   ) u_rsp_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(arrive),
+      .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data (arrive_rsp),
-      .o_valid(o_rsp_valid),
-      .i_ready(i_rsp_pop),
-      .o_data (head_rsp),
+      .o_valid(fifo_valid),
+      .i_ready(fifo_pop),
+      .o_data (fifo_rsp),
       .o_count(fifo_count)
   );
 
-  // Correct the tag at the head
+  // Correct the tag before the head register, so that the transpose buffer
+  // decides from registers alone
+  assign head_in = fifo_valid ? fifo_rsp : arrive_rsp;
+
   abx_feed_ecc_dec #(
       .WIDTH(OP_BITS)
   ) u_head_dec (
-      .i_data (head_rsp.op),
-      .i_check(head_rsp.op_check),
-      .o_data (head_op)
+      .i_data (head_in.op),
+      .i_check(head_in.op_check),
+      .o_data (head_op_in)
   );
 
+  assign head_op_nxt = head_load ? head_op_in : head_op;
+
+  abx_vote #(
+      .WIDTH(OP_BITS)
+  ) u_head_op (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (head_op_nxt),
+      .o_q    (head_op)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      head_poison_r <= head_in.poison;
+      head_parity_r <= head_in.parity;
+      head_data_r   <= head_in.data;
+    end
+  end
+
+  // The tag was corrected, so its check bits end here
+  assign o_rsp_valid = ctl.head_valid;
+
   always_comb begin
-    o_rsp    = head_rsp;
-    o_rsp.op = head_op;
+    o_rsp          = '0;
+    o_rsp.op       = head_op;
+    o_rsp.poison   = head_poison_r;
+    o_rsp.parity   = head_parity_r;
+    o_rsp.data     = head_data_r;
   end
 
 `ifndef SYNTHESIS
@@ -213,9 +270,13 @@ module abx_feed_port
   // Reads answer exactly SPAD_RD_LAT cycles after acceptance
   assert property (i_sp_rsp_valid == (arrive && arrive_op.kind != OP_END));
   // Credits keep the FIFO from overflowing
-  assert property (arrive |-> fifo_ready);
+  assert property (fifo_push |-> fifo_ready);
   assert property (ctl.reserved <= RSP_COUNT_W'(RSP_DEPTH));
-  assert property (fifo_count <= ctl.reserved);
+  assert property (RSP_COUNT_W'(fifo_count) + RSP_COUNT_W'(ctl.head_valid) <= ctl.reserved);
+  // Responses leave in arrival order, the FIFO before a new arrival
+  assert property (fifo_valid |-> ctl.head_valid);
+  // The head holds until it is taken
+  assert property (o_rsp_valid && !i_rsp_pop |=> o_rsp_valid && $stable(o_rsp));
 `endif
 
 endmodule

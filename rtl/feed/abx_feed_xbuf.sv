@@ -18,6 +18,14 @@ module abx_feed_xbuf
     output logic       o_pass_end,
     output logic       o_poison,
 
+    // Scale line at the head of the scale port FIFO and its pass
+    input  logic       i_scale_rsp_valid,
+    input  rsp_t       i_scale_rsp,
+    input  fill_view_t i_scale_view,
+    output logic       o_scale_rsp_pop,
+    output logic       o_scale_pass_end,
+    output logic       o_scale_poison,
+
     // Fill state towards the emitter
     output logic                  o_fill_complete,
     output logic [PASS_IDX_W-1:0] o_fill_owner,
@@ -54,8 +62,6 @@ module abx_feed_xbuf
   logic                           live;
   logic                           elem_writable;
   logic                           elem_write;
-  logic                           scale_writable;
-  logic                           scale_write;
 
   // Fill half and drain half
   logic  [              8:0]      fill_r             [SLOTS][LANES];
@@ -89,17 +95,16 @@ module abx_feed_xbuf
   // Write when the fill half is free or already holds this chunk
   assign elem_writable = !fill.busy || (fill.owner == op.tidx && !fill.complete) ||
       (fill.complete && i_transfer);
-  assign elem_write = live && op.kind == OP_ELEM && elem_writable;
-  assign scale_write = live && op.kind == OP_SCALE && scale_writable;
+  assign elem_write = live && elem_writable;
 
   // Drop lines of killed passes, write the others when there is room
-  assign o_rsp_pop = i_rsp_valid && (!live || elem_write || scale_write);
+  assign o_rsp_pop = i_rsp_valid && (!live || elem_write);
   assign o_pass_end = o_rsp_pop && op.pass_end;
   assign o_poison = o_rsp_pop && live && i_rsp.poison;
 
   // The port corrected the tag, so its check bits end here
   logic unused_check;
-  assign unused_check = ^i_rsp.op_check;
+  assign unused_check = ^{i_rsp.op_check, op.side, i_view.scale_offset};
 
   // Mask elements at and beyond K to the nibble
   assign elems = chunk_elems(i_view.fmt, i_view.k_len, op.chunk);
@@ -262,14 +267,26 @@ module abx_feed_xbuf
     logic [7:0] scale_active_r[LANES][BLOCKS];
     fill_t scale_nxt;
     fill_t scale;
+    op_t scale_op;
+    logic scale_live;
+    logic scale_writable;
+    logic scale_write;
     logic scale_clear;
     line_t scale_line;
 
-    assign scale_writable = !scale.busy || (scale.owner == op.tidx && !scale.complete) ||
+    assign scale_op = i_scale_rsp.op;
+    assign scale_live = i_scale_rsp_valid && !i_scale_view.kill && scale_op.kind != OP_END;
+    assign scale_writable = !scale.busy || (scale.owner == scale_op.tidx && !scale.complete) ||
         (scale.complete && i_transfer_scale);
+    assign scale_write = scale_live && scale_writable;
     assign scale_clear = i_transfer_scale ||
         (i_discard && scale.busy && scale.owner == i_discard_idx);
-    assign scale_line = i_rsp.data >> (8 * i_view.scale_offset);
+    assign scale_line = i_scale_rsp.data >> (8 * i_scale_view.scale_offset);
+
+    // Drop scale lines of killed passes as well
+    assign o_scale_rsp_pop = i_scale_rsp_valid && (!scale_live || scale_write);
+    assign o_scale_pass_end = o_scale_rsp_pop && scale_op.pass_end;
+    assign o_scale_poison = o_scale_rsp_pop && scale_live && i_scale_rsp.poison;
 
     // Lane lines hold a row of blocks, block lines hold a block of lanes
     always_ff @(posedge i_clk) begin
@@ -277,10 +294,10 @@ module abx_feed_xbuf
         for (int b = 0; b < BLOCKS; b++) begin
           if (!i_rst_n) begin
             scale_fill_r[l][b] <= SCALE_ONE;
-          end else if (scale_write && i_view.buffered && op.dest == DEST_W'(l)) begin
-            scale_fill_r[l][b] <= i_rsp.data[8*b+:8];
-          end else if (scale_write && !i_view.buffered && op.dest == DEST_W'(b)) begin
-            scale_fill_r[l][b] <= (LANE_COUNT_W'(l) < i_view.count) ?
+          end else if (scale_write && i_scale_view.buffered && scale_op.dest == DEST_W'(l)) begin
+            scale_fill_r[l][b] <= i_scale_rsp.data[8*b+:8];
+          end else if (scale_write && !i_scale_view.buffered && scale_op.dest == DEST_W'(b)) begin
+            scale_fill_r[l][b] <= (LANE_COUNT_W'(l) < i_scale_view.count) ?
                 scale_line[8*l+:8] : SCALE_ONE;
           end else if (scale_clear) begin
             scale_fill_r[l][b] <= SCALE_ONE;
@@ -293,8 +310,8 @@ module abx_feed_xbuf
       scale_nxt = scale;
       if (scale_write) begin
         scale_nxt.busy     = 1'b1;
-        scale_nxt.complete = op.last;
-        scale_nxt.owner    = op.tidx;
+        scale_nxt.complete = scale_op.last;
+        scale_nxt.owner    = scale_op.tidx;
       end else if (scale_clear) begin
         scale_nxt.busy     = 1'b0;
         scale_nxt.complete = 1'b0;
@@ -330,15 +347,29 @@ module abx_feed_xbuf
 
     assign o_scale_complete = scale.complete;
     assign o_scale_owner = scale.owner;
+
+    // The tag was corrected in the port, and fields of a scale view
+    // that only elements use
+    logic unused;
+    assign unused = ^{i_scale_rsp.op_check, i_scale_rsp.parity, scale_op.chunk, scale_op.side,
+                      i_scale_view.fmt, i_scale_view.k_len, i_scale_view.elem_offset};
+
+`ifndef SYNTHESIS
+    // Scale lines carry scales or end markers only
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_scale_rsp_valid |-> i_scale_rsp.op.kind != OP_ELEM);
+`endif
   end else begin : g_no_scale
-    assign scale_writable = 1'b0;
     assign o_scale = '0;
     assign o_scale_complete = 1'b0;
     assign o_scale_owner = '0;
+    assign o_scale_rsp_pop = i_scale_rsp_valid;
+    assign o_scale_pass_end = 1'b0;
+    assign o_scale_poison = 1'b0;
 
     // Scale controls have no function without FP formats
     logic unused;
-    assign unused = ^{i_transfer_scale, i_scale_shift, i_view.scale_offset};
+    assign unused = ^{i_transfer_scale, i_scale_shift, i_scale_rsp, i_scale_view};
   end
 
 `ifndef SYNTHESIS
@@ -348,8 +379,8 @@ module abx_feed_xbuf
 
   // The emitter hands over only complete chunks
   assert property (i_transfer |-> fill.complete);
-  // Scale lines exist only in FP builds
-  assert property (live |-> op.kind != OP_SCALE || FP_ENABLE);
+  // Element lines carry elements or end markers only
+  assert property (i_rsp_valid |-> op.kind != OP_SCALE);
   // Destinations stay inside the buffer
   assert property (elem_write && i_view.buffered |-> int'(op.dest) < LANES);
   assert property (elem_write && !i_view.buffered |-> int'(op.dest) < SLOTS);

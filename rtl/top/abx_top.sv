@@ -197,6 +197,7 @@ module abx_top
   drain_t    [ARRAY_ROWS-1:0]       array_drain;
   chk_t      [ARRAY_ROWS-1:0]       array_chk;
   arr_err_t                         array_err;
+  logic                             array_busy;
   logic                             mx_valid;
   mx_blk_t                          mx_blk;
 
@@ -554,9 +555,7 @@ module abx_top
     .o_stray_id         (wdma_stray_id)
   );
 
-  // Idle scratchpad ports of the feeder's scale reads and the accumulator's preload
-  assign sp_req_valid[SP_FEED_MX] = 1'b0;
-  assign sp_req[SP_FEED_MX]       = '0;
+  // Idle scratchpad port of the accumulator's preload
   assign sp_req_valid[SP_ACC_PRE] = 1'b0;
   assign sp_req[SP_ACC_PRE]       = '0;
 
@@ -597,6 +596,11 @@ module abx_top
     .o_spb_req          (sp_req[SP_FEED_B]),
     .i_spb_rsp_valid    (sp_rsp_valid[SP_FEED_B]),
     .i_spb_rsp          (sp_rsp[SP_FEED_B]),
+    .o_spmx_valid       (sp_req_valid[SP_FEED_MX]),
+    .i_spmx_ready       (sp_req_ready[SP_FEED_MX]),
+    .o_spmx_req         (sp_req[SP_FEED_MX]),
+    .i_spmx_rsp_valid   (sp_rsp_valid[SP_FEED_MX]),
+    .i_spmx_rsp         (sp_rsp[SP_FEED_MX]),
     .o_a                (array_a),
     .o_b                (array_b),
     .o_bsum             (array_bsum),
@@ -607,7 +611,8 @@ module abx_top
     .o_skip_valid       (feed_skip_valid),
     .o_skip_seq         (feed_skip_seq),
     .o_err_valid        (feed_err_valid),
-    .o_err              (feed_err)
+    .o_err              (feed_err),
+    .o_busy             (array_busy)
   );
 
   // MAC array and check column

@@ -9,6 +9,9 @@ module tb_feed;
   localparam int C = ARRAY_COLS;
   localparam int LB = LINE_BYTES;
   localparam int DESKEW = (R - 1 > C) ? R - 1 : C;
+  // Columns behind one drain tree of a row
+  localparam int HALF = C / 2;
+  localparam int OCC = 128;
 
   // One expected slot before the skew
   typedef struct {
@@ -64,6 +67,12 @@ module tb_feed;
   sp_req_t spb_req;
   logic spb_rsp_valid;
   sp_rsp_t spb_rsp;
+  logic spmx_valid;
+  logic spmx_ready;
+  sp_req_t spmx_req;
+  logic spmx_rsp_valid;
+  sp_rsp_t spmx_rsp;
+  logic busy;
   a_op_t [R-1:0] a_out;
   b_op_t [C-1:0] b_out;
   bsum_t bsum_out;
@@ -94,6 +103,11 @@ module tb_feed;
       .o_spb_req      (spb_req),
       .i_spb_rsp_valid(spb_rsp_valid),
       .i_spb_rsp      (spb_rsp),
+      .o_spmx_valid   (spmx_valid),
+      .i_spmx_ready   (spmx_ready),
+      .o_spmx_req     (spmx_req),
+      .i_spmx_rsp_valid(spmx_rsp_valid),
+      .i_spmx_rsp     (spmx_rsp),
       .o_a            (a_out),
       .o_b            (b_out),
       .o_bsum         (bsum_out),
@@ -102,7 +116,8 @@ module tb_feed;
       .i_ctx_abort    (ctx_abort),
       .o_ctx_idle     (ctx_idle),
       .o_err_valid    (err_valid),
-      .o_err          (err)
+      .o_err          (err),
+      .o_busy         (busy)
   );
 
   abx_array u_array (
@@ -124,6 +139,8 @@ module tb_feed;
   int rsp_a_addr[$];
   int rsp_b_time[$];
   int rsp_b_addr[$];
+  int rsp_mx_time[$];
+  int rsp_mx_addr[$];
 
   // Expected streams
   exp_pass_t passes[$];
@@ -148,7 +165,12 @@ module tb_feed;
   int last_valid;
   int last_drain_slot;
   int prev_valid_slot;
-  bit prev_mx;
+  int pass_start;
+  int busy_cycles;
+  int busy_expected;
+  int tag_times[R][2][OCC];
+  int spacing_short;
+  int short_end_gap[$];
   int poison_reports[NUM_CTX];
   bit check_drains;
   a_op_t [R-1:0] hist_a[$];
@@ -405,6 +427,7 @@ module tb_feed;
   always @(negedge clk) begin
     spa_ready <= $urandom_range(99) < ready_pct;
     spb_ready <= $urandom_range(99) < ready_pct;
+    spmx_ready <= $urandom_range(99) < ready_pct;
   end
 
   // The scratchpad is reset with the feeder and drops reads in flight
@@ -414,6 +437,12 @@ module tb_feed;
       rsp_a_addr.delete();
       rsp_b_time.delete();
       rsp_b_addr.delete();
+      rsp_mx_time.delete();
+      rsp_mx_addr.delete();
+    end
+    if (rst_n && spmx_valid && spmx_ready) begin
+      rsp_mx_time.push_back(cycle + SPAD_RD_LAT);
+      rsp_mx_addr.push_back(int'(spmx_req.addr));
     end
     if (rst_n && spa_valid && spa_ready) begin
       rsp_a_time.push_back(cycle + SPAD_RD_LAT);
@@ -430,6 +459,16 @@ module tb_feed;
     spa_rsp <= 'x;
     spb_rsp_valid <= 1'b0;
     spb_rsp <= 'x;
+    spmx_rsp_valid <= 1'b0;
+    spmx_rsp <= 'x;
+    if (rsp_mx_time.size() != 0 && rsp_mx_time[0] == cycle) begin
+      void'(rsp_mx_time.pop_front());
+      spmx_rsp_valid <= 1'b1;
+      spmx_rsp.rdata <= mem[rsp_mx_addr[0]];
+      spmx_rsp.poison <= poisoned.exists(rsp_mx_addr[0]);
+      spmx_rsp.corrected <= 1'b0;
+      void'(rsp_mx_addr.pop_front());
+    end
     if (rsp_a_time.size() != 0 && rsp_a_time[0] == cycle) begin
       void'(rsp_a_time.pop_front());
       spa_rsp_valid <= 1'b1;
@@ -483,6 +522,12 @@ module tb_feed;
       return;
     end
     s = exp_slots[slot_cursor];
+    // Busy cycles from a pass's first slot to its last, both included
+    if (slot_cursor == passes[pass_cursor].first_slot) pass_start = tau;
+    if (s.pass_last) busy_expected += tau - pass_start + 1;
+    // Gap before the end of a short INT pass, kept for the tests of split K
+    if (s.pass_last && !(s.fmt inside {FMT_E4M3, FMT_MXFP4}) && passes[pass_cursor].slot_count < 32)
+      short_end_gap.push_back(tau - last_drain_slot);
     if (ctrl.first != s.first || ctrl.last != s.last || ctrl.pass_last != s.pass_last ||
         ctrl.fmt != s.fmt ||
         ctrl.pass_seq != s.seq) begin
@@ -618,17 +663,14 @@ module tb_feed;
           valid_slots++;
           if (first_valid < 0) first_valid = tau;
           last_valid = tau;
-          // Pairs every other cycle in MXFP4
-          if (ctrl.fmt == FMT_MXFP4 && prev_mx && prev_valid_slot == tau - 1) begin
-            $display("  slot at %0d: MXFP4 pairs in consecutive cycles", tau);
-            mismatches++;
-          end
-          prev_mx = ctrl.fmt == FMT_MXFP4;
           prev_valid_slot = tau;
+          // End tags of a cell: 16 cycles apart for MXFP4 blocks, 32 for the rest
           if (ctrl.last) begin
-            if (tau - last_drain_slot < 32) begin
-              $display("  slot at %0d: drain %0d cycles after the previous one", tau,
-                       tau - last_drain_slot);
+            int need;
+            need = (ctrl.fmt == FMT_MXFP4) ? 16 : 32;
+            if (tau - last_drain_slot < need) begin
+              $display("  slot at %0d: %s end tag %0d cycles after the previous one", tau,
+                       ctrl.fmt.name(), tau - last_drain_slot);
               mismatches++;
             end
             last_drain_slot = tau;
@@ -641,6 +683,32 @@ module tb_feed;
         void'(hist_b.pop_front());
         void'(hist_bsum.pop_front());
         hist_base++;
+      end
+    end
+  end
+
+  // Each half row drains through its own tree, one value a cycle. An end tag
+  // that enters row r at cycle t reaches cell c at t + c, so the half of c
+  // takes a value in that cycle, and no two may meet.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (busy) busy_cycles++;
+      for (int r = 0; r < R; r++) begin
+        if (a_out[r].ctrl.valid && a_out[r].ctrl.last) begin
+          for (int c = 0; c < C; c++) begin
+            int t;
+            int h;
+            t = cycle + c;
+            h = c / HALF;
+            if (tag_times[r][h][t%OCC] == t) begin
+              if (mismatches < 10)
+                $display("  cycle %0d: row %0d, cells of half %0d drain together at %0d", cycle, r,
+                         h, t);
+              mismatches++;
+            end
+            tag_times[r][h][t%OCC] = t;
+          end
+        end
       end
     end
   end
@@ -760,13 +828,19 @@ module tb_feed;
     last_valid = -1;
     last_drain_slot = -1000;
     prev_valid_slot = -1000;
-    prev_mx = 0;
+    pass_start = 0;
+    busy_cycles = 0;
+    busy_expected = 0;
+    short_end_gap.delete();
+    foreach (tag_times[r, h, t]) tag_times[r][h][t] = -1;
     check_drains = 1;
     for (int c = 0; c < NUM_CTX; c++) poison_reports[c] = 0;
     rsp_a_time.delete();
     rsp_a_addr.delete();
     rsp_b_time.delete();
     rsp_b_addr.delete();
+    rsp_mx_time.delete();
+    rsp_mx_addr.delete();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
   endtask
@@ -834,6 +908,10 @@ module tb_feed;
       mismatches++;
     end
     if (leftover != 0) $display("  %0d drains missing", leftover);
+    if (busy_cycles != busy_expected) begin
+      $display("  %0d busy cycles, expected %0d", busy_cycles, busy_expected);
+      mismatches++;
+    end
     if (mismatches == 0 && leftover == 0) begin
       $display("PASS %s", name);
       passed++;
@@ -865,7 +943,7 @@ module tb_feed;
                            input bit trans_b, input int k_len, input int count,
                            input real min_rate);
     real rate;
-    int  busy_slots;
+    real busy_rate;
     reset_dut();
     ready_pct = 100;
     for (int i = 0; i < count; i++) begin
@@ -876,15 +954,71 @@ module tb_feed;
       queue_pass(p, 0);
     end
     drain_out(400000);
-    // MXFP4 sends a slot every other cycle
-    busy_slots = valid_slots;
-    if (fmt == FMT_MXFP4) busy_slots = 2 * valid_slots;
-    rate = real'(busy_slots) / real'(last_valid - first_valid + 1);
-    $display("  %s: %0d slots in %0d cycles, %.3f of the peak", name, valid_slots,
-             last_valid - first_valid + 1, rate);
-    if (rate < min_rate) begin
+    // Every format sends one K index or K pair a cycle at its peak
+    rate = real'(valid_slots) / real'(last_valid - first_valid + 1);
+    busy_rate = real'(valid_slots) / real'(busy_cycles);
+    $display("  %s: %0d slots in %0d cycles, %.3f of the peak, %.3f per busy cycle", name,
+             valid_slots, last_valid - first_valid + 1, rate, busy_rate);
+    if (rate < min_rate || busy_rate < min_rate) begin
       $display("  rate below %.2f", min_rate);
       mismatches++;
+    end
+    finish_test(name);
+  endtask
+
+  // MXFP4 in 16-cycle blocks, short last blocks padded to 32 elements, and
+  // NaN scales, in one orientation
+  task automatic test_mx_blocks(input string name, input bit trans_a, input bit trans_b);
+    int ks[$];
+    ks = '{1, 15, 16, 17, 31, 32, 33, 48, 64, K_STEP - 1, K_STEP};
+    reset_dut();
+    ready_pct = 90;
+    for (int l = MX_BASE; l < MX_BASE + 2 * MX_HALF_LINES; l++) begin
+      for (int b = 0; b < LB; b++) begin
+        if ($urandom_range(15) == 0) mem[l][8*b+:8] = 8'hff;
+      end
+    end
+    for (int i = 0; i < ks.size() + 6; i++) begin
+      pass_t p;
+      p = random_pass(i, FMT_MXFP4, (i < ks.size()) ? ks[i] : random_k(), 0);
+      p.trans_a = trans_a;
+      p.trans_b = trans_b;
+      queue_pass(p, 0);
+    end
+    drain_out(100000);
+    fill_memory();
+    finish_test(name);
+  endtask
+
+  // INT jobs whose K leaves a short last pass after full K steps, over
+  // several tiles, so that a short pass follows a long one at once. The
+  // short pass ends exactly 32 cycles after the long one.
+  task automatic test_k_split(input string name, input fmt_in_e fmt, input int k_total,
+                              input int tiles);
+    int shorts;
+    reset_dut();
+    ready_pct = 100;
+    shorts = 0;
+    for (int t = 0; t < tiles; t++) begin
+      pass_t p;
+      p = random_pass(0, fmt, K_STEP, 0);
+      for (int k0 = 0; k0 < k_total; k0 += K_STEP) begin
+        p.id = PASS_ID_W'(passes.size());
+        p.k_len = KSTEP_W'((k_total - k0 < K_STEP) ? k_total - k0 : K_STEP);
+        if (int'(p.k_len) < 32) shorts++;
+        queue_pass(p, 0);
+      end
+    end
+    drain_out(400000);
+    if (short_end_gap.size() != shorts) begin
+      $display("  %0d short passes seen, expected %0d", short_end_gap.size(), shorts);
+      mismatches++;
+    end
+    foreach (short_end_gap[i]) begin
+      if (short_end_gap[i] != 32) begin
+        $display("  short pass %0d ends %0d cycles after the previous end", i, short_end_gap[i]);
+        mismatches++;
+      end
     end
     finish_test(name);
   endtask
@@ -1068,6 +1202,7 @@ module tb_feed;
     U_PIPE,
     U_FIFO_CONTROL,
     U_FIFO_TAG,
+    U_HEAD_TAG,
     U_FILL_OWNER
   } upset_e;
 
@@ -1154,6 +1289,11 @@ module tb_feed;
             $urandom_range($bits(u_dut.u_port_a.o_rsp.op) + 7);
         u_dut.u_port_a.u_rsp_fifo.mem[index][b] ^= 1'b1;
       end
+      U_HEAD_TAG: begin
+        b = $urandom_range($bits(u_dut.u_port_a.head_op) - 1);
+        if (side == 0) u_dut.u_port_a.u_head_op.copy_r[copy][b] ^= 1'b1;
+        else u_dut.u_port_b.u_head_op.copy_r[copy][b] ^= 1'b1;
+      end
       default: begin
         b = $urandom_range($bits(u_dut.u_xbuf_a.fill) - 1);
         if (side == 0) u_dut.u_xbuf_a.u_fill.copy_r[copy][b] ^= 1'b1;
@@ -1195,6 +1335,8 @@ module tb_feed;
     test_short("short_passes");
     test_rate("rate_int8_buffered", FMT_INT8, 0, 1, K_STEP, 8, 0.97);
     test_rate("rate_int8_direct", FMT_INT8, 1, 0, K_STEP, 8, 0.97);
+    test_rate("rate_int8_a_direct", FMT_INT8, 1, 1, K_STEP, 8, 0.97);
+    test_rate("rate_int8_b_direct", FMT_INT8, 0, 0, K_STEP, 8, 0.97);
     test_rate("rate_int4_buffered", FMT_INT4, 0, 1, K_STEP, 8, 0.97);
     test_rate("rate_int4_direct", FMT_INT4, 1, 0, K_STEP, 8, 0.97);
     test_rate("rate_int4_a_direct", FMT_INT4, 1, 1, K_STEP, 8, 0.97);
@@ -1202,11 +1344,23 @@ module tb_feed;
     // A pass with A not transposed reads one line per row, so 32-cycle
     // passes are bound by the port once the array has more than 32 rows
     test_rate("rate_int8_32", FMT_INT8, 0, 1, 32, 24, 0.9 * 32.0 / real'((R > 32) ? R : 32));
+    test_k_split("int8_k513", FMT_INT8, 513, 3);
+    test_k_split("int8_k520", FMT_INT8, 520, 3);
+    test_k_split("int4_k513", FMT_INT4, 513, 3);
+    test_k_split("int4_k520", FMT_INT4, 520, 3);
     if (FP_ENABLE) begin
       test_rate("rate_e4m3", FMT_E4M3, 0, 0, K_STEP, 8, 0.97);
+      test_rate("rate_e4m3_buffered", FMT_E4M3, 0, 1, K_STEP, 8, 0.97);
+      test_rate("rate_e4m3_direct", FMT_E4M3, 1, 0, K_STEP, 8, 0.97);
+      test_rate("rate_e4m3_a_direct", FMT_E4M3, 1, 1, K_STEP, 8, 0.97);
       test_rate("rate_mxfp4", FMT_MXFP4, 1, 1, K_STEP, 8, 0.97);
       test_rate("rate_mxfp4_direct", FMT_MXFP4, 1, 0, K_STEP, 8, 0.97);
       test_rate("rate_mxfp4_buffered", FMT_MXFP4, 0, 1, K_STEP, 8, 0.97);
+      test_rate("rate_mxfp4_b_direct", FMT_MXFP4, 0, 0, K_STEP, 8, 0.97);
+      test_mx_blocks("mx_blocks_buffered", 0, 1);
+      test_mx_blocks("mx_blocks_direct", 1, 0);
+      test_mx_blocks("mx_blocks_a_direct", 1, 1);
+      test_mx_blocks("mx_blocks_b_direct", 0, 0);
     end
     if (FP_ENABLE) test_nan("e4m3_nan");
     test_poison("poison");
