@@ -10,7 +10,7 @@ module tb_feed;
   localparam int LB = LINE_BYTES;
   localparam int DESKEW = (R - 1 > C) ? R - 1 : C;
   // Columns behind one drain tree of a row
-  localparam int HALF = C / 2;
+  localparam int HALF = HALF_COLS;
   localparam int OCC = 128;
 
   // One expected slot before the skew
@@ -82,7 +82,7 @@ module tb_feed;
   logic [NUM_CTX-1:0] ctx_idle;
   logic err_valid;
   job_err_t err;
-  drain_t [R-1:0] drain;
+  drain_t [R-1:0][DRAIN_HALVES-1:0] drain;
   chk_t [R-1:0] chk;
   arr_err_t arr_err;
 
@@ -146,7 +146,7 @@ module tb_feed;
   exp_pass_t passes[$];
   slot_t exp_slots[$];
   mx_t exp_mx[$];
-  result_t exp_drain[R][$];
+  result_t exp_drain[R][DRAIN_HALVES][$];
   result_t exp_chk[R][$];
   int pass_cursor;
   int slot_cursor;
@@ -168,7 +168,7 @@ module tb_feed;
   int pass_start;
   int busy_cycles;
   int busy_expected;
-  int tag_times[R][2][OCC];
+  int tag_times[R][DRAIN_HALVES][OCC];
   int spacing_short;
   int short_end_gap[$];
   int poison_reports[NUM_CTX];
@@ -346,7 +346,8 @@ module tb_feed;
         if (!droppable) begin
           for (int r = 0; r < R; r++) begin
             for (int c = 0; c < C; c++) begin
-              exp_drain[r].push_back('{seq: s.seq, pass_last: s.pass_last, value: sums[r][c]});
+              exp_drain[r][c/HALF_COLS].push_back(
+                  '{seq: s.seq, pass_last: s.pass_last, value: sums[r][c]});
             end
             exp_chk[r].push_back('{seq: s.seq, pass_last: s.pass_last, value: checks[r]});
           end
@@ -767,19 +768,23 @@ module tb_feed;
   always @(posedge clk) begin
     if (rst_n && check_drains) begin
       for (int r = 0; r < R; r++) begin
-        if (drain[r].valid) begin
-          logic signed [CELL_ACC_W-1:0] got;
-          got = drain[r].data;
-          if (exp_drain[r].size() == 0) begin
-            $display("  row %0d: unexpected drain", r);
-            mismatches++;
-          end else begin
-            result_t e;
-            e = exp_drain[r].pop_front();
-            if (longint'(got) != e.value || drain[r].pass_seq != e.seq ||
-                drain[r].pass_last != e.pass_last) begin
-              if (mismatches < 10) $display("  row %0d: drain %0d, expected %0d", r, got, e.value);
+        // Each half row drains its own columns in column order
+        for (int h = 0; h < DRAIN_HALVES; h++) begin
+          if (drain[r][h].valid) begin
+            logic signed [CELL_ACC_W-1:0] got;
+            got = drain[r][h].data;
+            if (exp_drain[r][h].size() == 0) begin
+              $display("  row %0d half %0d: unexpected drain", r, h);
               mismatches++;
+            end else begin
+              result_t e;
+              e = exp_drain[r][h].pop_front();
+              if (longint'(got) != e.value || drain[r][h].pass_seq != e.seq ||
+                  drain[r][h].pass_last != e.pass_last) begin
+                if (mismatches < 10)
+                  $display("  row %0d half %0d: drain %0d, expected %0d", r, h, got, e.value);
+                mismatches++;
+              end
             end
           end
         end
@@ -814,7 +819,7 @@ module tb_feed;
     exp_slots.delete();
     exp_mx.delete();
     for (int r = 0; r < R; r++) begin
-      exp_drain[r].delete();
+      for (int h = 0; h < DRAIN_HALVES; h++) exp_drain[r][h].delete();
       exp_chk[r].delete();
     end
     pass_cursor = 0;
@@ -899,7 +904,10 @@ module tb_feed;
     int mx_expected;
     leftover = 0;
     if (check_drains) begin
-      for (int r = 0; r < R; r++) leftover += exp_drain[r].size() + exp_chk[r].size();
+      for (int r = 0; r < R; r++) begin
+        leftover += exp_chk[r].size();
+        for (int h = 0; h < DRAIN_HALVES; h++) leftover += exp_drain[r][h].size();
+      end
     end
     mx_expected = 0;
     foreach (passes[i]) if (!passes[i].dropped) mx_expected += passes[i].mx_count;
