@@ -851,10 +851,13 @@ module abx_feed
   assert property (ptr.write_b - ptr.emit <= ptr.gen_b - ptr.emit);
   assert property (ptr.gen_a - ptr.emit <= ptr.head - ptr.emit);
   assert property (ptr.gen_b - ptr.emit <= ptr.head - ptr.emit);
-  assert property (ptr.write_scale_a - ptr.emit <= ptr.gen_scale_a - ptr.emit);
-  assert property (ptr.write_scale_b - ptr.emit <= ptr.gen_scale_b - ptr.emit);
-  assert property (ptr.gen_scale_b - ptr.emit <= ptr.gen_scale_a - ptr.emit);
-  assert property (ptr.gen_scale_a - ptr.emit <= ptr.head - ptr.emit);
+  // Scale pointers stand still in builds without FP formats
+  if (FP_ENABLE) begin : g_assert_scale
+    assert property (ptr.write_scale_a - ptr.emit <= ptr.gen_scale_a - ptr.emit);
+    assert property (ptr.write_scale_b - ptr.emit <= ptr.gen_scale_b - ptr.emit);
+    assert property (ptr.gen_scale_b - ptr.emit <= ptr.gen_scale_a - ptr.emit);
+    assert property (ptr.gen_scale_a - ptr.emit <= ptr.head - ptr.emit);
+  end
   // A pass that started is never dropped
   assert property (transfer |-> !skip);
   // The last slot of a pass is the last slot of its chunk
