@@ -197,6 +197,7 @@ module abx_top
   drain_t    [ARRAY_ROWS-1:0][DRAIN_HALVES-1:0] array_drain;
   chk_t      [ARRAY_ROWS-1:0]       array_chk;
   arr_err_t                         array_err;
+  logic                             array_busy;
   logic                             mx_valid;
   mx_blk_t                          mx_blk;
 
@@ -235,10 +236,6 @@ module abx_top
   if (SPAD_USED_LINES > SPAD_LINES) begin : gen_spad_check
     $error("scratchpad regions exceed the scratchpad");
   end
-
-  // Array busy cycles. Held low until the feeder drives it.
-  logic                             array_busy;
-  assign array_busy = 1'b0;
 
   // Registers and interrupts
   abx_csr u_csr (
@@ -559,10 +556,6 @@ module abx_top
     .o_stray_id         (wdma_stray_id)
   );
 
-  // Idle scratchpad port of the feeder's scale reads
-  assign sp_req_valid[SP_FEED_MX] = 1'b0;
-  assign sp_req[SP_FEED_MX]       = '0;
-
   // Scratchpad
   abx_spad u_spad (
     .i_clk              (i_clk),
@@ -600,6 +593,11 @@ module abx_top
     .o_spb_req          (sp_req[SP_FEED_B]),
     .i_spb_rsp_valid    (sp_rsp_valid[SP_FEED_B]),
     .i_spb_rsp          (sp_rsp[SP_FEED_B]),
+    .o_spmx_valid       (sp_req_valid[SP_FEED_MX]),
+    .i_spmx_ready       (sp_req_ready[SP_FEED_MX]),
+    .o_spmx_req         (sp_req[SP_FEED_MX]),
+    .i_spmx_rsp_valid   (sp_rsp_valid[SP_FEED_MX]),
+    .i_spmx_rsp         (sp_rsp[SP_FEED_MX]),
     .o_a                (array_a),
     .o_b                (array_b),
     .o_bsum             (array_bsum),
@@ -610,7 +608,8 @@ module abx_top
     .o_skip_valid       (feed_skip_valid),
     .o_skip_seq         (feed_skip_seq),
     .o_err_valid        (feed_err_valid),
-    .o_err              (feed_err)
+    .o_err              (feed_err),
+    .o_busy             (array_busy)
   );
 
   // MAC array and check column
