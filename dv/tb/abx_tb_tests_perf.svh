@@ -6,7 +6,7 @@ localparam int unsigned PERF_GAP_CYCLES = 200;
 localparam int unsigned PERF_READ_LATENCY = 250;
 localparam int unsigned PERF_BACKPRESSURE = 10;
 
-// Rate above the array's peak taken as a measurement error rather than jitter
+// Share of a job's busy array cycles that the rate tests leave to late lines
 localparam real PERF_RATE_MARGIN = 0.01;
 
 // Operand span at the ports: first operand AR valid to last D write B handshake
@@ -43,8 +43,27 @@ function automatic void perf_memory();
   u_mem.cfg.set_backpressure(PERF_BACKPRESSURE);
 endfunction
 
+// Array cycles of a job at one K a cycle, or one K pair in the four-bit formats
 function automatic longint unsigned perf_mac_cycles(abx_cmd cmd);
-  return longint'(cmd.m) * cmd.n * cmd.k / (abx_cfg_pkg::ARRAY_ROWS * abx_cfg_pkg::ARRAY_COLS);
+  longint unsigned peak = abx_cfg_pkg::ARRAY_ROWS * abx_cfg_pkg::ARRAY_COLS;
+  if (cmd.element_bits() == 4) peak *= 2;
+  return longint'(cmd.m) * cmd.n * cmd.k / peak;
+endfunction
+
+// Input format named by the FORMAT plusarg, INT8 when absent
+function automatic int unsigned perf_format();
+  string name = "int8";
+  void'($value$plusargs("FORMAT=%s", name));
+  case (name)
+    "int8": return ABX_IN_INT8;
+    "int4": return ABX_IN_INT4;
+    "e4m3": return ABX_IN_E4M3;
+    "mxfp4": return ABX_IN_MXFP4;
+    default: begin
+      abx_tb_report::error($sformatf("FORMAT=%s, expected int8, int4, e4m3 or mxfp4", name));
+      return ABX_IN_INT8;
+    end
+  endcase
 endfunction
 
 // Post jobs on queue 0 together, ring once and return their span
@@ -58,20 +77,32 @@ task automatic perf_run(abx_job jobs[$], string what, output longint unsigned sp
   span = perf_span(what);
 endtask
 
-// INT8 GEMM of 512 x 512 x 1024 in one orientation of A and B
+// GEMM of 512 x 512 x 1024 in one orientation of A and B and the FORMAT input
+// format. Utilization is the job's array cycles at the peak rate over its span.
+// The requirements set a target for INT8 only, so the other formats report
+// their figure and are checked for an exact D.
 task automatic perf_gemm(bit a_transposed, bit b_transposed);
-  string what = $sformatf("gemm A%s B%s", a_transposed ? "t" : "n", b_transposed ? "t" : "n");
+  int unsigned in_format = perf_format();
+  string what = $sformatf("gemm %s A%s B%s", format_name(in_format), a_transposed ? "t" : "n",
+                          b_transposed ? "t" : "n");
   abx_job jobs[$];
-  abx_job job = gemm_job(what, 512, 512, 1024);
+  abx_job job = gemm_job(what, 512, 512, 1024, in_format,
+                         in_format == ABX_IN_INT8 || in_format == ABX_IN_INT4 ? ABX_OUT_INT32 :
+                         ABX_OUT_FP32);
   longint unsigned span;
   longint unsigned mac_cycles;
   longint unsigned limit;
+  if (!format_supported(in_format)) begin
+    abx_tb_report::error($sformatf("test needs a build with %s", format_name(in_format)));
+    return;
+  end
   build_env();
   dut_memory();
   perf_memory();
   rings[0].setup(16);
   job.cmd.a_transposed = a_transposed;
   job.cmd.b_transposed = b_transposed;
+  if (in_format != ABX_IN_INT8) place_operands(job, 0, 0);
   rings[0].build(job);
   jobs.push_back(job);
   perf_run(jobs, what, span);
@@ -80,11 +111,18 @@ task automatic perf_gemm(bit a_transposed, bit b_transposed);
   // Compare the span with the utilization target
   mac_cycles = perf_mac_cycles(job.cmd);
   limit = mac_cycles * 100 / PERF_UTIL_PERCENT;
-  $display("[%0t] perf: %s span %0d cycles, utilization %0.2f %%, target %0d %% (%0d cycles)",
-           $time, what, span, 100.0 * real'(mac_cycles) / real'(span), PERF_UTIL_PERCENT, limit);
-  abx_tb_report::check(span != 0 && span <= limit, $sformatf(
-                       "%s took %0d cycles, over the %0d of %0d %% utilization", what, span, limit,
-                       PERF_UTIL_PERCENT));
+  if (in_format == ABX_IN_INT8) begin
+    $display("[%0t] perf: %s span %0d cycles, utilization %0.2f %%, target %0d %% (%0d cycles)",
+             $time, what, span, 100.0 * real'(mac_cycles) / real'(span), PERF_UTIL_PERCENT,
+             limit);
+    abx_tb_report::check(span != 0 && span <= limit, $sformatf(
+                         "%s took %0d cycles, over the %0d of %0d %% utilization", what, span,
+                         limit, PERF_UTIL_PERCENT));
+  end else begin
+    $display("[%0t] perf: %s span %0d cycles, %0d ideal, utilization %0.2f %%, no target", $time,
+             what, span, mac_cycles, span == 0 ? 0.0 : 100.0 * real'(mac_cycles) / real'(span));
+    abx_tb_report::check(span != 0, $sformatf("%s: no span measured", what));
+  end
 endtask
 
 task automatic test_top_perf_gemm_nn();
@@ -142,52 +180,69 @@ task automatic test_top_perf_queue_gap();
                        mac_cycles, PERF_GAP_CYCLES));
 endtask
 
-// Run one job alone on queue 0 from an idle block and return its span
-task automatic rate_span(abx_job job, output longint unsigned span);
+// Read ARRAY_BUSY low word first, which copies the high word of the same count
+task automatic read_array_busy(output longint unsigned count);
+  bit [31:0] low;
+  bit [31:0] high;
+  axil.read32(16'(ABX_ARRAY_BUSY_LO), low);
+  axil.read32(16'(ABX_ARRAY_BUSY_HI), high);
+  count = {high, low};
+endtask
+
+// Run one job alone on queue 0 from an idle block and return the increase of
+// ARRAY_BUSY across it
+task automatic rate_busy(abx_job job, output longint unsigned busy);
+  longint unsigned at_start;
+  longint unsigned at_end;
   wait_block_idle($sformatf("before %s", job.name));
-  perf_arm();
+  read_array_busy(at_start);
   rings[0].post(job);
   rings[0].notify(1);
   rings[0].drain(4_000_000, 16);
-  span = perf_span(job.name);
+  wait_block_idle($sformatf("after %s", job.name));
+  read_array_busy(at_end);
+  busy = at_end >= at_start ? at_end - at_start : 0;
+  abx_tb_report::check(at_end >= at_start, $sformatf(
+                       "%s: ARRAY_BUSY went back from %0d to %0d", job.name, at_start, at_end));
 endtask
 
-// Products per array cycle of one input format in each orientation of A and B.
-// Two jobs of two K steps differ only in the length of their second step, so
-// the first load, post-processing and the store should cancel out. No register
-// counts array or MAC cycles, so the extra span also holds any load time of the
-// longer step that its compute does not hide, and the shorter job can hold
-// waits that the longer one overlaps. A rate above the array's peak shows the
-// latter and fails, because the span difference is then not array time. Each
-// pass of the shorter step must still take at least 32 cycles at the figure, or
-// it is padded and the rate not measured.
+// Products per busy array cycle of one input format in each orientation of A and
+// B, from the increase of ARRAY_BUSY across a job that runs alone. The feeder
+// presents one K a cycle in INT8 and E4M3 and one K pair a cycle in INT4 and
+// MXFP4, and leaves a bubble inside a pass only for a late line. M and N fill
+// whole array tiles and K fills whole K steps, blocks and 32-cycle passes, so
+// the job keeps the array busy for exactly M x N x K over the peak cycles, the
+// peak being rows x columns from BUILD0, doubled in the four-bit formats.
+// Criterion: the rate is at most the peak, since a higher one means busy
+// cycles went uncounted, and at least 99 % of it, which leaves 1 % of the
+// busy cycles to late lines. The count must also stand still while the block
+// is idle.
 task automatic rate_test(int unsigned in_format);
   string format = format_name(in_format);
   bit four_bit = in_format == ABX_IN_INT4 || in_format == ABX_IN_MXFP4;
-  int unsigned size_m = abx_cfg_pkg::SUPER_M / 2;
-  int unsigned size_n = abx_cfg_pkg::SUPER_N / 2;
-  int unsigned k_values[2] = '{abx_cfg_pkg::K_STEP + abx_cfg_pkg::K_STEP / 2,
-                               2 * abx_cfg_pkg::K_STEP};
+  int unsigned rows = abx_cfg_pkg::ARRAY_ROWS;
+  int unsigned cols = abx_cfg_pkg::ARRAY_COLS;
+  int unsigned size_m = rows * (abx_cfg_pkg::SUPER_M / 2 > rows ? abx_cfg_pkg::SUPER_M / 2 / rows : 1);
+  int unsigned size_n = cols * (abx_cfg_pkg::SUPER_N / 2 > cols ? abx_cfg_pkg::SUPER_N / 2 / cols : 1);
+  int unsigned size_k = 2 * abx_cfg_pkg::K_STEP;
   int unsigned out_format = in_format == ABX_IN_INT8 || in_format == ABX_IN_INT4 ?
       ABX_OUT_INT32 : ABX_OUT_FP32;
   bit [31:0] build0;
-  real figure;
+  real peak;
+  longint unsigned idle_before;
+  longint unsigned idle_after;
   int unsigned posted = 0;
   int unsigned slow = 0;
-  int unsigned unmeasured = 0;
-  void'($value$plusargs("RATE_K0=%d", k_values[0]));
-  void'($value$plusargs("RATE_K1=%d", k_values[1]));
+  int unsigned above = 0;
   if (!format_supported(in_format)) begin
     abx_tb_report::error($sformatf("test needs a build with %s", format));
     return;
   end
-  if (k_values[1] <= k_values[0] || (k_values[1] - k_values[0]) / (four_bit ? 2 : 1) < 32) begin
-    abx_tb_report::error($sformatf("the K step of the %s build is too short to measure %s",
-                                   BUILD_NAME, format));
+  if (abx_cfg_pkg::K_STEP % 64 != 0) begin
+    abx_tb_report::error($sformatf("the K step of %0d of the %s build does not fill 32-cycle passes",
+                                   abx_cfg_pkg::K_STEP, BUILD_NAME));
     return;
   end
-  void'($value$plusargs("RATE_M=%d", size_m));
-  void'($value$plusargs("RATE_N=%d", size_n));
   build_env();
   dut_memory();
   u_mem.cfg.set_fixed_latency(PERF_READ_LATENCY);
@@ -196,45 +251,54 @@ task automatic rate_test(int unsigned in_format);
   rings[0].verbose = 0;
   wait_spad_ready();
 
-  // Take the array size from BUILD0, four-bit formats doubling it
+  // Take the peak from BUILD0, four-bit formats doubling it
   axil.read32(16'(ABX_BUILD0), build0);
-  figure = real'(build0[7:0]) * real'(build0[15:8]) * (four_bit ? 2.0 : 1.0);
-  $display("[%0t] %s rate on %0d x %0d jobs, K %0d and %0d, figure %0.0f products a cycle",
-           $time, format, size_m, size_n, k_values[0], k_values[1], figure);
+  peak = real'(build0[7:0]) * real'(build0[15:8]) * (four_bit ? 2.0 : 1.0);
+  abx_tb_report::check(build0[7:0] == 8'(rows) && build0[15:8] == 8'(cols), $sformatf(
+                       "BUILD0 gives %0d x %0d, the testbench %0d x %0d", build0[7:0],
+                       build0[15:8], rows, cols));
+  $display("[%0t] %s rate on %0d x %0d x %0d jobs, peak %0.0f products a cycle", $time, format,
+           size_m, size_n, size_k, peak);
+
+  // The count stands still while the block is idle
+  read_array_busy(idle_before);
+  wait_cycles(1000);
+  read_array_busy(idle_after);
+  abx_tb_report::check(idle_after == idle_before, $sformatf(
+                       "ARRAY_BUSY moved from %0d to %0d on an idle block", idle_before,
+                       idle_after));
 
   for (int t = 0; t < 4; t++) begin
     string orientation = $sformatf("A%s B%s", t[0] ? "t" : "n", t[1] ? "t" : "n");
-    longint unsigned span[2];
-    longint unsigned extra;
+    abx_job job = gemm_job($sformatf("rate_%s_t%0d", format, t), size_m, size_n, size_k,
+                           in_format, out_format);
+    longint unsigned busy;
+    real products = real'(size_m) * real'(size_n) * real'(size_k);
     real rate;
-    foreach (k_values[i]) begin
-      abx_job job = gemm_job($sformatf("rate_%s_t%0d_k%0d", format, t, k_values[i]), size_m,
-                             size_n, k_values[i], in_format, out_format);
-      job.cmd.a_transposed = t[0];
-      job.cmd.b_transposed = t[1];
-      place_operands(job, 0, 0);
-      rings[0].build(job);
-      rate_span(job, span[i]);
-      posted++;
-    end
+    job.cmd.a_transposed = t[0];
+    job.cmd.b_transposed = t[1];
+    place_operands(job, 0, 0);
+    rings[0].build(job);
+    rate_busy(job, busy);
+    posted++;
 
-    // Compare the products of the extra K over their cycles with the figure
-    extra = span[1] > span[0] ? span[1] - span[0] : 0;
-    rate = extra == 0 ? 0.0 :
-        real'(size_m) * real'(size_n) * real'(k_values[1] - k_values[0]) / real'(extra);
-    $display("[%0t] perf: %s %s spans %0d and %0d cycles, %0.1f products a cycle, figure %0.0f",
-             $time, format, orientation, span[0], span[1], rate, figure);
-    if (rate < figure) slow++;
-    if (rate > figure * (1.0 + PERF_RATE_MARGIN)) unmeasured++;
-    abx_tb_report::check(rate >= figure, $sformatf(
-                         "%s %s runs %0.1f products a cycle, below the figure of %0.0f", format,
-                         orientation, rate, figure));
-    abx_tb_report::check(rate <= figure * (1.0 + PERF_RATE_MARGIN), $sformatf(
-                         "%s %s shows %0.1f products a cycle, above the peak of %0.0f %s", format,
-                         orientation, rate, figure, "(span difference not array time)"));
+    // Compare the products over the busy cycles with the peak
+    rate = busy == 0 ? 0.0 : products / real'(busy);
+    $display("[%0t] perf: %s %s %0d busy cycles, %0.0f ideal, %0.1f products a cycle, peak %0.0f",
+             $time, format, orientation, busy, products / peak, rate, peak);
+    if (rate < peak * (1.0 - PERF_RATE_MARGIN)) slow++;
+    if (rate > peak) above++;
+    abx_tb_report::check(busy != 0, $sformatf("%s %s: ARRAY_BUSY did not move", format,
+                                              orientation));
+    abx_tb_report::check(rate >= peak * (1.0 - PERF_RATE_MARGIN), $sformatf(
+                         "%s %s runs %0.1f products a busy cycle, below %0.0f %% of the peak of %0.0f",
+                         format, orientation, rate, 100.0 * (1.0 - PERF_RATE_MARGIN), peak));
+    abx_tb_report::check(rate <= peak, $sformatf(
+                         "%s %s shows %0.1f products a busy cycle, above the peak of %0.0f",
+                         format, orientation, rate, peak));
   end
-  $display("[%0t] %0d of 4 orientations below the figure, %0d above the peak", $time, slow,
-           unmeasured);
+  $display("[%0t] %0d of 4 orientations below the criterion, %0d above the peak", $time, slow,
+           above);
   finish_gemm(posted);
 endtask
 

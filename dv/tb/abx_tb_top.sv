@@ -383,6 +383,7 @@ module abx_tb_top;
   `include "abx_tb_tests_ecc.svh"
   `include "abx_tb_tests_corner.svh"
   `include "abx_tb_tests_limits.svh"
+  `include "abx_tb_tests_mx.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -463,6 +464,12 @@ module abx_tb_top;
   `ABX_TB_TEST(top_fp_e4m3_saturation)
   `ABX_TB_TEST(top_fmt_reject)
   `ABX_TB_TEST(top_mxfp4_super_tile)
+  `ABX_TB_TEST(top_mxfp4_k_sweep)
+  `ABX_TB_TEST(top_mxfp4_nan)
+  `ABX_TB_TEST(top_fp_back_to_back)
+  `ABX_TB_TEST(top_int4_mxfp4_alternate)
+  `ABX_TB_TEST(top_int_short_after_long)
+  `ABX_TB_TEST(top_mxfp4_tag_upset)
   `ABX_TB_TEST(top_upset_retry)
   `ABX_TB_TEST(top_upset_twice)
   `ABX_TB_TEST(fault_campaign)
