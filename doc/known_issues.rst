@@ -15,11 +15,11 @@ Failing tests
    * - Test
      - Reason
    * - top_rate_int8, top_rate_int4, top_rate_e4m3, top_rate_mxfp4
-     - One more K step costs fewer products a cycle than the array's peak in
-       three of the four orientations on the edge and server builds, and the
-       fourth (A not transposed, B transposed) comes out above the peak in
-       some runs, which the test now counts as a failure because such a span
-       difference is not array time (see Targets).
+     - The tests take products per busy array cycle from ARRAY_BUSY, which
+       reads 0 until the array busy counter is built, so every orientation
+       fails with no busy cycle counted. MXFP4 is also fed one K pair every
+       other cycle, half of its peak of 4,096 products a cycle on the server
+       build.
    * - coverage (``make coverage``)
      - 2 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps, which only
@@ -82,7 +82,10 @@ Targets not met or not measured
        array time, since no register counts array cycles, and the An Bt
        figures above the peak show it. MXFP4 feeds one K pair every other
        cycle by the architecture, which caps it at 2,048 products a cycle on
-       the server build against the 4,096 of the requirements.
+       the server build against the 4,096 of the requirements. These figures
+       are from the span method. The rate tests now divide a job's M x N x K
+       by the increase of ARRAY_BUSY and have no figures yet, because the
+       counter reads 0 until it is built.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.84 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with

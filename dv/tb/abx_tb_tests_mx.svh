@@ -304,24 +304,27 @@ task automatic test_top_int_short_after_long();
   finish_gemm(posted, 6_000_000);
 endtask
 
-// Registers of one array cell whose names also hold the TAG fragment. A cell is
-// found by the CELL_ROW and CELL_COL fragments, each followed by its index in
-// brackets, as the fault-injection testbench names the generated cells.
+// Tag registers of one array cell: its valid, block or pass end, sequence and
+// tag parity flops, or those named by the TAG fragment. The cell is found by
+// its generate path, g_row[r].g_col[c], as the fault-injection testbench names
+// it, or by CELL=prefix for a path of the form prefix[r].g_col[c].
 function automatic void cell_tag_flops(int unsigned row, int unsigned column, ref int found[$]);
-  string row_fragment = "g_row";
-  string column_fragment = "g_col";
-  string tag = "tag";
-  int all[$];
-  void'($value$plusargs("CELL_ROW=%s", row_fragment));
-  void'($value$plusargs("CELL_COL=%s", column_fragment));
-  void'($value$plusargs("TAG=%s", tag));
+  string tags[$] = '{".valid_r", ".last_r", ".pass_last_r", ".seq_r", ".tag_parity_r"};
+  string tag;
+  string prefix = "g_row";
+  string cell;
+  void'($value$plusargs("CELL=%s", prefix));
+  if ($value$plusargs("TAG=%s", tag)) tags = '{tag};
+  cell = $sformatf("%s[%0d].g_col[%0d].", prefix, row, column);
   found.delete();
-  fault_find(tag, all);
-  foreach (all[i]) begin
-    string name = flop_name(all[i]);
-    if (abx_tb_report::contains(name, $sformatf("%s[%0d]", row_fragment, row)) &&
-        abx_tb_report::contains(name, $sformatf("%s[%0d]", column_fragment, column)))
-      found.push_back(all[i]);
+  for (int i = 0; i < flop_count(); i++) begin
+    string name = flop_name(i);
+    if (!abx_tb_report::contains(name, cell)) continue;
+    foreach (tags[t])
+    if (abx_tb_report::contains(name, tags[t])) begin
+      found.push_back(i);
+      break;
+    end
   end
 endfunction
 
