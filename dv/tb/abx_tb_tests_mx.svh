@@ -313,14 +313,14 @@ function automatic void cell_tag_flops(int unsigned row, int unsigned column, re
   string tags[$] = '{".valid_r", ".last_r", ".pass_last_r", ".seq_r", ".tag_parity_r"};
   string tag;
   string prefix = "g_row";
-  string cell;
+  string cell_path;
   void'($value$plusargs("CELL=%s", prefix));
   if ($value$plusargs("TAG=%s", tag)) tags = '{tag};
-  cell = $sformatf("%s[%0d].g_col[%0d].", prefix, row, column);
+  cell_path = $sformatf("%s[%0d].g_col[%0d].", prefix, row, column);
   found.delete();
   for (int i = 0; i < flop_count(); i++) begin
     string name = flop_name(i);
-    if (!abx_tb_report::contains(name, cell)) continue;
+    if (!abx_tb_report::contains(name, cell_path)) continue;
     foreach (tags[t])
     if (abx_tb_report::contains(name, tags[t])) begin
       found.push_back(i);
