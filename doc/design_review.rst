@@ -5,8 +5,9 @@ Abony-MXU walks split-ring job queues, runs GEMM passes on an output-stationary
 array with a checksum column, and returns results through one AXI4 manager
 port. Each row below is a fault that a concrete case showed in the plan, with
 the fix that the design now carries and the test or run that covers it. A
-test named here runs in ``make test`` on the small, edge and server lists
-unless the row says otherwise, and ``doc/known_issues.rst`` names the ones that
+test named here runs in ``make test`` on the small and edge lists and on the
+server list, which CI runs on the wide build and ``make long`` on the server
+build, unless the row says otherwise, and ``doc/known_issues.rst`` names the ones that
 still fail.
 
 .. list-table::
@@ -34,10 +35,11 @@ still fail.
        check column drains together with column 0, so merged sums either fail
        every retry or pass the check wrongly.
      - high
-     - Every drain of a cell comes at least 32 cycles after its last. Short INT
-       passes get bubbles, a short last FP block is padded with zeros, MXFP4
-       issues a K pair every other cycle, and the check column has its own
-       drain path.
+     - Each half row drains through its own OR tree, and every drain of a
+       cell comes at least 32 cycles after its last in INT and E4M3 and at
+       least 16 cycles in MXFP4, which fills a half tree of 16 columns exactly.
+       Short INT passes get bubbles, a short last FP block is padded with
+       zeros, and the check column has its own drain path.
      - top_int8_pass_32_cycles; top_fp_drain_spacing (E4M3 and MXFP4,
        K = 1, 33, 40, 64)
    * - 3
@@ -181,3 +183,44 @@ still fail.
        array. The specification states the tolerance a testbench allows.
      - top_budget_expiry, top_budget_shared, top_budget_stalled_load (a
        first load whose reads answer after the budget has run out)
+   * - 18
+     - MXFP4 at 4,096 products a cycle ends 128 blocks of 32 a cycle on the
+       server build. Each block needs one rounded FP32 add in K order, so 64
+       fold adders hold MXFP4 to half its MACs, and folding two blocks in one
+       add is not bit-exact.
+     - high
+     - Each lane has two fold paths, one per half row, each with its own INT32
+       adder, converter, FP32 fold adder and tile-buffer bank, so the server
+       build has 128 FP32 fold adders against the 64 that the requirements
+       name. The MAC count is the feature.
+     - top_mxfp4_k_sweep, top_rate_mxfp4 (small and wide lists);
+       dv/unit/acc/run.sh (both halves); dv/unit/feed/run.sh (MXFP4 one K
+       pair a cycle in every orientation)
+   * - 19
+     - A 256-cycle MXFP4 pass reads 96 E8M0 scale lines beside its element
+       lines, so a feeder read path sized for INT4 holds MXFP4 to about 80 %.
+     - medium
+     - The feeder reads scale lines on a scratchpad port of its own, at most
+       0.375 lines a cycle beside one line a cycle for each of A and B.
+     - dv/unit/feed/run.sh (rates in every orientation); top_rate_mxfp4;
+       dv/unit/spad/run.sh (pass pattern with scale reads)
+   * - 20
+     - At 256-cycle passes a slot has 172 to 235 cycles to write back 128
+       lines of FP32 partials and preload 128. One after the other over one
+       path, the last lanes preload late on every pass.
+     - medium
+     - Writeback writes go out on the accumulator's own scratchpad port and
+       preload reads on a second port, so the two run at the same time.
+     - dv/unit/acc/run.sh (back-to-back passes with concurrent writeback and
+       preload); dv/unit/spad/run.sh (pass pattern with both ports);
+       top_int4_mxfp4_alternate
+   * - 21
+     - INT8 with M = N = 256 and K = 513. A one-element pass follows a
+       512-cycle pass at once. If its end tag rides the real element with the
+       bubbles after it, two cells of one half tree drain in the same cycle
+       and the pass and its retry both fail.
+     - high
+     - A short INT pass puts its bubbles before its last element, so the end
+       tags of one cell are always at least 32 cycles apart.
+     - top_int_short_after_long (K = 513 and 520, small, wide and edge
+       lists); dv/unit/feed/run.sh (int8_k513, int4_k520)
