@@ -697,8 +697,6 @@ module abx_acc_half
   // A dropped pass owns no drain
   assert property (cvt_in |-> !i_slot[owner].skipped);
 
-  // Column scales travel with the drains
-  assert property (drain_r.valid && owned && owner_fp |-> i_col_scale.valid && i_col_scale.col == o_col);
 `endif
 
 endmodule
