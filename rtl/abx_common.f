@@ -42,7 +42,6 @@ rtl/feed/abx_feed.sv
 rtl/feed/abx_feed_bsum.sv
 rtl/feed/abx_feed_ecc_dec.sv
 rtl/feed/abx_feed_ecc_enc.sv
-rtl/feed/abx_feed_fifo.sv
 rtl/feed/abx_feed_gen.sv
 rtl/feed/abx_feed_port.sv
 rtl/feed/abx_feed_skew.sv

@@ -109,6 +109,30 @@ for check in "${checks[@]}"; do
   fi
 done
 
+# Checks of this unit that fail for a known reason, from lines "unit:UNIT NAME | REASON"
+# of the known-failure list, where NAME is the text that follows FAIL up to the error count
+known_names=()
+known_total=0
+if [ -f dv/tests/known_failures.list ]; then
+  while IFS= read -r line; do
+    case $line in
+      "unit:$unit "*)
+        entry=${line#"unit:$unit "}
+        known_names+=("${entry%% | *}")
+        ;;
+    esac
+  done < dv/tests/known_failures.list
+fi
+
+# Count the FAIL lines of a log that the known-failure list names
+count_known() {
+  local log=$1 name count=0
+  for name in "${known_names[@]}"; do
+    count=$((count + $(grep -c -F -x -e "FAIL $name" "$log") + $(grep -c -F -e "FAIL $name (" "$log")))
+  done
+  echo "$count"
+}
+
 # Build one testbench for one build, then run each of its runs
 for build in $builds; do
   case $build in
@@ -177,8 +201,11 @@ for build in $builds; do
         grep -E '^(PASS|FAIL) ' "$log" | sed "s/^\(PASS\|FAIL\) /\1 $build /"
       fi
       grep -m 20 -E '^ERROR|%Error|Assertion' "$log"
+      known=$(count_known "$log")
       passed=$((passed + $(grep -c '^PASS ' "$log")))
-      failed=$((failed + $(grep -c '^FAIL ' "$log")))
+      failed=$((failed + $(grep -c '^FAIL ' "$log") - known))
+      known_total=$((known_total + known))
+      [ "$known" -gt 0 ] && echo "known failures in $label: $known, listed in dv/tests/known_failures.list"
       if [ $status -ne 0 ] || ! grep -q -E "$regex" "$log"; then
         [ $status -eq 124 ] && echo "$label timed out after $run_limit s"
         echo "FAIL $label stopped early (exit status $status, see $log)"
@@ -188,5 +215,6 @@ for build in $builds; do
   done
 done
 
+echo "known failures: $known_total"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

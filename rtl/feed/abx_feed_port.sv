@@ -203,7 +203,7 @@ module abx_feed_port
   assign fifo_pop = fifo_valid && (!ctl.head_valid || i_rsp_pop);
   assign fifo_push = arrive && (fifo_valid || (ctl.head_valid && !i_rsp_pop));
 
-  abx_feed_fifo #(
+  abx_vote_fifo #(
       .WIDTH($bits(rsp_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_rsp_fifo (

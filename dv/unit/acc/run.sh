@@ -13,9 +13,11 @@ sources=(
   rtl/acc/abx_acc_fp_pkg.sv
   rtl/acc/abx_acc_pkg.sv
   rtl/lib/abx_vote.sv
+  rtl/lib/abx_vote_fifo.sv
   rtl/acc/abx_acc_fp_add.sv
   rtl/acc/abx_acc_cvt.sv
   rtl/acc/abx_acc_stash.sv
+  rtl/acc/abx_acc_half.sv
   rtl/acc/abx_acc_lane.sv
   rtl/acc/abx_acc.sv
   dv/unit/acc/tb_acc.sv
