@@ -36,27 +36,30 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
-     - Not shown for the whole design, which has not been timed. Every
-       adder is now built as a Kogge-Stone prefix tree. Server build, each
-       unit buffered and timed on its own with the port delays of the
-       constraints at its boundary (``make synth BUILD=server``, then
-       ``make sta BUILD=server UNITS=...``): cmpl, csr, ras, ring, seq,
-       wdma, the MAC cell, the check cell and the post lane meet the clock.
-       rdma misses by 294.4 ps, on paths from its abort input only, and its
-       worst register-to-register path has +51.8 ps. That input comes
-       straight from a flop in ras, so the input delay of the constraints
-       overstates its arrival, but the two units were not timed together.
-       The accumulator lane alone misses by 208.6 ps in its integer-to-FP32
-       converter, where the leading-zero count and the normalizing shift
-       share one stage. The accumulator, array, feeder, post and scratchpad
-       were not timed whole. Edge build (``make synth BUILD=edge``, stopped
-       during the accumulator): the feeder misses by 415.8 ps between its own
-       registers, from the voted control of a port's response FIFO through
-       the check of the head word into the transpose buffer's fill flags.
-       rdma misses by 110.1 ps from its abort and queue-kill inputs only
-       (+256.9 ps register to register). Every other unit, the MAC and check
-       cells and the accumulator and post lanes meet the clock, and the
-       accumulator and post were not timed whole.
+     - Not shown for the whole design, which has not been timed, and
+       ``make synth`` has not run on the tree with MXFP4 at full rate. Every
+       adder is built as a Kogge-Stone prefix tree. The last full runs
+       (``make synth BUILD=server`` and ``BUILD=edge``, then ``make sta``),
+       each unit buffered and timed on its own with the port delays of the
+       constraints at its boundary, met the clock in cmpl, csr, ras, ring,
+       seq, wdma, the MAC cell, the check cell and the post lane, and missed
+       it in three places that the RTL now changes. The figures after each
+       change come from the unit alone, synthesized with ``syn/synth.tcl``
+       and timed with ``syn/sta.tcl`` at the slow corner, outside
+       ``make synth``. rdma registers its abort and queue-kill inputs
+       (``i_ctx_abort``, ``i_q_kill``) and now meets the clock with +96.8 ps
+       on the server build (it missed by 294.4 ps) and +202.0 ps on the edge
+       build (it missed by 110.1 ps). The server accumulator lane, with the
+       converter's leading-zero count and normalizing shift in separate
+       stages, meets it with +17.5 ps (+35.3 ps register to register, at the
+       join of the two half sums); it missed by 208.6 ps. On the edge build
+       the feeder port alone meets it with +467.2 ps now that each response
+       FIFO ends in a head register, but the whole feeder still misses by
+       173.7 ps (it missed by 415.8 ps), from the check-bit correction of the
+       pass table into each port's request check bits (``op_check_r``) and
+       the transpose buffers' fill flags (``fill_r``, -148.7 ps). The
+       accumulator, array, feeder, post and scratchpad were not timed whole
+       on the server build.
    * - 99 % of single-bit upsets detected or corrected
      - Measured only in part, after two attempts. The second server campaign
        (``make campaign``, that is ``dv/fault/campaign.sh -b server -n 2000
