@@ -137,7 +137,7 @@ sta:
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
 # concurrent assertions. Run with -j 3 to take the tasks in parallel.
-FV_TASKS := abx_fv_cmpl_queue.prove abx_fv_ras.prove abx_fv_walk.bmc
+FV_TASKS := abx_fv_cmpl_queue.prove abx_fv_ras.prove abx_fv_walk.prove
 FV_SIMS  := abx_fv_cmpl_queue abx_fv_cmpl abx_fv_ras abx_fv_walk
 FV_OUT   := $(BUILD_DIR)/formal
 

@@ -1,9 +1,8 @@
-# Chain walker bounded progress, small build, four queues, eight contexts
-# make formal runs the bmc task, a bounded check to depth 16 from reset. PDR did
-# not close in 27 minutes, nor k-induction at depth 8 in 15 minutes. Within 16
-# cycles only the hold and failure-report bounds (3 and 10 cycles) can be
-# exceeded, so the grant, read, rows and whole-walk bounds rest on the random
-# Verilator run.
+# Chain walker bounded progress
+# The prove task runs PDR, unbounded, on the formal build: two queues and two
+# contexts, the smallest size at which two contexts and two queues contend for
+# the read port, the row counter and the failure report. The bmc task checks the
+# small build (four queues, eight contexts) to depth 16 from reset.
 [tasks]
 prove
 bmc
@@ -11,6 +10,7 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 420
 bmc: mode bmc
 bmc: depth 16
 bmc: timeout 900
@@ -23,7 +23,8 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --no-proc -D ABX_BUILD_SMALL -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
+prove: read_slang --no-proc -D ABX_BUILD_FV -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
+~prove: read_slang --no-proc -D ABX_BUILD_SMALL -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
 proc -norom
 prep -top abx_fv_walk
 

@@ -1,7 +1,13 @@
 // Chain walker progress harness
 
-// Proved only to a bound: the bmc task checks 16 cycles from reset. The
-// concurrent assertions below also run in a random Verilator run.
+// The prove task proves every bound of this harness without a depth limit on the
+// formal build (two queues, two contexts), except the whole-walk bound, which
+// only the random Verilator run checks. There, with STALL_MAX = 1 and RSP_MAX = 3,
+// a read waits at most 5 cycles for its grant (GRANT_MAX is 12), a walk grants
+// at most 22 reads 19 cycles apart, one row count takes at most 170 cycles and
+// lets at most one other job go first, a failure is reported within 4 cycles and
+// a hold lasts at most 3. The same assertions, with the invariants as their own
+// assertions, run as concurrent SVA in Verilator on the small build.
 
 module abx_fv_walk
   import abx_cfg_pkg::*;
@@ -486,6 +492,105 @@ module abx_fv_walk
     ok_rows = rows_run_r <= ROWS_W'(ROWS_JOB_MAX);
   end
 
+  // Strengthening invariants on explicit state. Each one is proved with the bound
+  // it supports, because the engine closes a bound only once the invariant holds.
+  localparam int unsigned RSP_PIPE = STALL_MAX + RSP_MAX;
+  localparam logic [5:0] READS_HELD = 6'(READS_MAX);
+
+  logic [NC-1:0] inv_pos;
+  logic [NC-1:0] inv_reads;
+  logic [NC-1:0] inv_read;
+  logic [NC-1:0] inv_port;
+  logic [NC-1:0] inv_grant;
+  logic          inv_rows;
+  logic [ROWS_W-1:0] rows_spent;
+
+  // Row counter cycles spent on this job so far, at most
+  always_comb begin
+    rows_spent = ROWS_W'(u_rows.index_r) * ROWS_W'(DBUF_CYCLES);
+    case (u_rows.state_r)
+      3'd1: rows_spent = rows_spent + ROWS_W'(1);
+      3'd2: rows_spent = rows_spent + ROWS_W'(2);
+      3'd3: rows_spent = rows_spent + ROWS_W'(18) - ROWS_W'(u_rows.bit_r);
+      3'd4: rows_spent = rows_spent + ROWS_W'(19);
+      3'd5: rows_spent = rows_spent + ROWS_W'(20);
+      default: ;
+    endcase
+    inv_rows = !rows_busy || (u_rows.state_r != 3'd7 && rows_run_r <= rows_spent &&
+                              u_rows.count_r != '0 &&
+                              u_rows.count_r <= 4'(MAX_DBUFS) &&
+                              {1'b0, u_rows.index_r} < u_rows.count_r);
+  end
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      logic walking;
+      logic reading;
+      logic [5:0] earlier;
+      logic at_port;
+      logic at_rsp;
+      logic at_w1;
+
+      walking = ctx_busy[c] && !abort_r[c];
+      reading = walking && u_walk.state_r[c] == 3'd1;
+
+      // Chain position within its limit, and a job that reaches the row counter has rows
+      inv_pos[c] = u_walk.limit_r[c] <= 4'(MAX_CHAIN);
+      if (reading && u_walk.kind_r[c] != 2'd0) begin
+        inv_pos[c] = inv_pos[c] && u_walk.pos_r[c] != '0 &&
+            {1'b0, u_walk.pos_r[c]} <= {1'b0, u_walk.limit_r[c]} + 5'(u_walk.kind_r[c] == 2'd2);
+      end
+      if (u_walk.state_r[c] == 3'd2) begin
+        inv_pos[c] = inv_pos[c] && job[c].dbuf_count != '0 &&
+            job[c].dbuf_count <= 4'(MAX_DBUFS);
+      end
+
+      // Reads so far: the head, then at most two for each table entry before this one
+      earlier = '0;
+      if (u_walk.kind_r[c] != 2'd0) begin
+        earlier = 6'd2 * 6'(u_walk.pos_r[c]) - 6'd1 +
+            6'(u_walk.kind_r[c] == 2'd1 && u_walk.split_r[c]);
+      end
+      inv_reads[c] = 1'b1;
+      if (reading) begin
+        inv_reads[c] = reads_r[c] <= earlier + 6'(!u_walk.rd_req_r[c]);
+      end else if (walking) begin
+        inv_reads[c] = reads_r[c] <= READS_HELD;
+      end
+
+      // Where the read of a walking context is, and how long it has taken
+      at_port = out_valid_r && !out_poll_r && out_ctx_r == ctx_t'(c);
+      at_rsp = walk_rsp_valid && rsp_r.tag == RING_TAG_W'(c);
+      at_w1 = u_walk.w1_valid_r && u_walk.w1_ctx_r == ctx_t'(c);
+      inv_port[c] = !ost_r[c] || (oage_r[c] != '0 && oage_r[c] <= 3'(RSP_MAX));
+      for (int d = 0; d < NC; d++) begin
+        if (d != c && ost_r[c] && ost_r[d]) begin
+          inv_port[c] = inv_port[c] && oage_r[c] != oage_r[d];
+        end
+      end
+      // A waiting read is granted after at most one other read of every requester,
+      // each holding the port for at most STALL_MAX + 1 cycles
+      inv_grant[c] = 32'(grant_wait_r[c]) <= STALL_MAX + (REQS - 1) * (STALL_MAX + 1);
+
+      inv_read[c] = 1'b1;
+      if (reading) begin
+        if (u_walk.rd_req_r[c]) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 4 + 32'(grant_wait_r[c]);
+        end else if (at_port) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= 1 + 32'(stall_r);
+        end else if (ost_r[c]) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= 1 + STALL_MAX + 32'(oage_r[c]);
+        end else if (at_rsp) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 2;
+        end else if (at_w1) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 3;
+        end else begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 4;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -502,16 +607,16 @@ module abx_fv_walk
 
   always_comb begin
     if (!init_r && i_rst_n) begin
-      a_rows_job : assert (ok_rows);
+      a_rows_job : assert (ok_rows && inv_rows && inv_pos == '1);
     end
   end
 
   for (genvar c = 0; c < NC; c++) begin : g_check
     always_comb begin
       if (!init_r && i_rst_n) begin
-        a_grant : assert (ok_grant[c]);
-        a_read : assert (ok_read[c]);
-        a_reads : assert (ok_reads[c]);
+        a_grant : assert (ok_grant[c] && inv_grant[c]);
+        a_read : assert (ok_read[c] && inv_read[c] && inv_port == '1 && inv_grant == '1);
+        a_reads : assert (ok_reads[c] && inv_reads[c] && inv_pos[c]);
         a_rows_fair : assert (ok_passed[c]);
         a_fail_report : assert (ok_fail[c]);
         a_hold : assert (ok_hold[c]);
@@ -529,6 +634,8 @@ module abx_fv_walk
 
   a_rows_job :
   assert property (rows_busy |-> ok_rows);
+  i_rows :
+  assert property (inv_rows);
 
   for (genvar c = 0; c < NC; c++) begin : g_sva
     a_grant :
@@ -545,6 +652,16 @@ module abx_fv_walk
     assert property (u_walk.state_r[c] == 3'd5 |-> ok_hold[c]);
     a_walk :
     assert property (ctx_active[c] |-> ok_walk[c]);
+    i_pos :
+    assert property (inv_pos[c]);
+    i_reads :
+    assert property (inv_reads[c]);
+    i_read :
+    assert property (inv_read[c]);
+    i_port :
+    assert property (inv_port[c]);
+    i_grant :
+    assert property (inv_grant[c]);
     c_ready :
     cover property (ctx_ready[c] && age_r[c] != '0);
   end

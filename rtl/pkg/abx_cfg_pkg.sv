@@ -2,7 +2,22 @@
 
 package abx_cfg_pkg;
 
-`ifdef ABX_BUILD_EDGE
+`ifdef ABX_BUILD_FV
+  // Formal harness build: the small build with two queues and two contexts. It is
+  // no shipped build and only the walker proof selects it.
+  localparam string BUILD_NAME = "fv";
+  localparam int unsigned BUILD_ID = 2;
+  localparam int unsigned ARRAY_ROWS = 8;
+  localparam int unsigned ARRAY_COLS = 8;
+  localparam int unsigned SUPER_M = 32;
+  localparam int unsigned SUPER_N = 64;
+  localparam int unsigned K_STEP = 64;
+  localparam int unsigned SPAD_BYTES = 32 * 1024;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned NUM_QUEUES = 2;
+  localparam bit FP_ENABLE = 1'b1;
+  localparam int unsigned POST_LANES = 4;
+`elsif ABX_BUILD_EDGE
   localparam string BUILD_NAME = "edge";
   localparam int unsigned BUILD_ID = 1;
   localparam int unsigned ARRAY_ROWS = 32;
@@ -45,7 +60,11 @@ package abx_cfg_pkg;
 `endif
 
   // Sizes common to every build
+`ifdef ABX_BUILD_FV
+  localparam int unsigned NUM_CTX = 2;
+`else
   localparam int unsigned NUM_CTX = 8;
+`endif
   localparam int unsigned NUM_BANKS = 16;
   localparam int unsigned MAX_JOBS_PER_QUEUE = 4;
   localparam int unsigned MAX_DBUFS = 8;
