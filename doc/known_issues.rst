@@ -225,9 +225,11 @@ Features and sign-off steps not yet built
 - Coverage is measured on the small build only. The edge build's branches
   without FP are not counted, and CMD_INVALID detail 3 has no cover point
   because the small build accepts every format.
-- ``make formal`` proves completion order and nothing lost or duplicated across
-  a queue reset, but the chain walker's bounded progress only to depth 16, and
-  the four-queue completion harness is run in Verilator only.
+- ``make formal`` proves the chain walker's phase bounds without a depth limit
+  only at two queues and two contexts. Its whole-walk bound is not proved at
+  any size and is checked only by the random Verilator run, and at the small
+  build's four queues and eight contexts every walker bound rests on that run.
+- The four-queue completion harness is run in Verilator only.
 - ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
   synthesized netlist have not been run.
 - The server upset campaign (``make campaign``) has not run to its end (see

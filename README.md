@@ -91,7 +91,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Synthesis, edge build, ASAP7 | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.3 % (932 of 939 points), branches 98.6 % (1,773 of 1,798), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
-| Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's progress checked to depth 16 only | `make formal` |
+| Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds proved without a depth limit on two queues and two contexts (abc pdr), its whole-walk bound checked in Verilator only. Table below. | `make formal` |
 | Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list have run and passed on it, and 29 of the 30 tests of the server long list have also passed on it, on the RTL before the protected accumulator stash. top_port_limits (about 2.5 million cycles) has no verdict there. | `make test` (suites top_small, top_edge, top_server); `make long` (server_long) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
@@ -139,3 +139,20 @@ The edge build was synthesized and timed the same way, every unit on its own. Th
 | total | 2,003,463 | 337,889 | 396 | 435,439 | | | |
 
 Measured with `make synth BUILD=edge`. rdma fails only on paths from its abort and queue-kill inputs (`i_ctx_abort`, `i_q_kill`), which ras drives from a flop and from a decode of its queue state. The feeder's failing paths run from the voted control of a port's response FIFO, through the check of the head word, into the fill flags of the transpose buffer.
+
+### Chain walker bounds
+
+The walker harness is proved by PDR, with no depth limit, on the formal build (`ABX_BUILD_FV`, the small build with two queues and two contexts). That is the smallest size at which two contexts of two queues contend for the read port, the row counter and the failure report. The harness models a read port that stalls at most one cycle in a row and answers a read within three cycles of its issue. The proof holds because each bound is asserted together with invariants on the walker's, row counter's and harness's explicit state, and the invariants also run as assertions in Verilator.
+
+| bound | limit | result |
+|---|---|---|
+| read request to its grant (`a_grant`) | 5 cycles (12 stated) | proved |
+| grant to the context's next grant or next state (`a_read`) | 19 cycles | proved |
+| reads granted in one walk (`a_reads`) | 22 | proved |
+| other jobs counted first while a context waits for the row counter (`a_rows_fair`) | 1 | proved |
+| one job in the row counter (`a_rows_job`) | 170 cycles | proved |
+| failure to its report (`a_fail_report`) | 4 cycles | proved |
+| hold after a descriptor-table read error (`a_hold`) | 3 cycles | proved |
+| whole walk (`a_walk`) | 938 cycles, from the limits above | Verilator run only (2,498 cycles on the small build) |
+
+Measured with `make formal`, task `abx_fv_walk.prove`, in 197 s. On the small build (four queues, eight contexts) the same assertions run only in the random Verilator run of `make formal`, and the `bmc` task of `formal/abx_fv_walk.sby`, a check to depth 16 from reset outside CI, has not been run since the invariants were added.
