@@ -406,6 +406,8 @@ module abx_fv_walk
   logic [NC-1:0][WAIT_W-1:0] fail_wait_r;
   logic [NC-1:0][2:0]        hold_wait_r;
   logic [ROWS_W-1:0]         rows_run_r;
+  logic [NC-1:0][AGE_W-1:0]  rows_in_r;
+  logic [NC-1:0][2:0]        rows_ended_r;
   logic                      rows_start;
   logic [NC-1:0]             rows_waiting;
 
@@ -427,6 +429,8 @@ module abx_fv_walk
       fail_wait_r <= '0;
       hold_wait_r <= '0;
       rows_run_r <= '0;
+      rows_in_r <= '0;
+      rows_ended_r <= '0;
     end else begin
       for (int c = 0; c < NC; c++) begin
         // Cycles since the walk started, while it still walks
@@ -461,6 +465,16 @@ module abx_fv_walk
             fail_wait_r[c] + 1'b1 : '0;
         hold_wait_r[c] <= (ctx_busy[c] && !abort_r[c] && u_walk.state_r[c] == 3'd5) ?
             hold_wait_r[c] + 1'b1 : '0;
+      end
+      for (int c = 0; c < NC; c++) begin
+        // Cycles in the row phase, and row counts that ended meanwhile
+        if (ctx_active[c] && u_walk.state_r[c] == 3'd2) begin
+          rows_in_r[c] <= rows_in_r[c] + 1'b1;
+          rows_ended_r[c] <= rows_ended_r[c] + 3'(rows_busy && (u_rows.abort || rows_done_valid));
+        end else begin
+          rows_in_r[c] <= '0;
+          rows_ended_r[c] <= '0;
+        end
       end
       rows_run_r <= rows_busy ? rows_run_r + 1'b1 : '0;
       if (rows_start) begin
@@ -502,6 +516,21 @@ module abx_fv_walk
   logic [NC-1:0] inv_read;
   logic [NC-1:0] inv_port;
   logic [NC-1:0] inv_grant;
+  logic [NC-1:0] inv_age;
+
+  // Whole-walk budget from the tighter grant bound: the read phase, up to two
+  // other row counts and its own, then the failure report
+  localparam int unsigned GRANT_REAL = STALL_MAX + (REQS - 1) * (STALL_MAX + 1);
+  localparam int unsigned WAIT_REAL = RSP_PIPE + 4 + GRANT_REAL;
+  localparam int unsigned READ_STEP = WAIT_REAL + 1;
+  localparam int unsigned READ_END = READS_MAX * READ_STEP + WAIT_REAL + 1;
+  localparam int unsigned ROWS_STEP = ROWS_JOB_MAX + 2;
+  localparam int unsigned ROWS_IN_MAX = (ROWS_OTHERS + 1) * ROWS_STEP + ROWS_JOB_MAX + 1;
+  localparam int unsigned AGE_ALL = READ_END + ROWS_IN_MAX + FAIL_MAX + 2;
+
+  if (AGE_ALL > WALK_MAX) begin : g_budget
+    $error("abx_fv_walk: the invariants allow a walk longer than WALK_MAX");
+  end
   logic          inv_rows;
   logic [ROWS_W-1:0] rows_spent;
 
@@ -572,6 +601,32 @@ module abx_fv_walk
       // each holding the port for at most STALL_MAX + 1 cycles
       inv_grant[c] = 32'(grant_wait_r[c]) <= STALL_MAX + (REQS - 1) * (STALL_MAX + 1);
 
+      // Age of the walk, phase by phase
+      inv_age[c] = 32'(age_r[c]) <= AGE_ALL;
+      if (reading) begin
+        inv_age[c] = inv_age[c] &&
+            32'(age_r[c]) <= 32'(reads_r[c]) * READ_STEP + 32'(read_wait_r[c]);
+      end else if (walking && u_walk.state_r[c] == 3'd2) begin
+        inv_age[c] = inv_age[c] && 32'(age_r[c]) <= READ_END + 32'(rows_in_r[c]);
+        if (rows_busy) begin
+          inv_age[c] = inv_age[c] && 32'(rows_in_r[c]) <=
+              32'(rows_ended_r[c]) * ROWS_STEP + 32'(rows_run_r) + 1;
+        end else begin
+          inv_age[c] = inv_age[c] && 32'(rows_in_r[c]) <= 32'(rows_ended_r[c]) * ROWS_STEP;
+        end
+        if (rows_waiting[c]) begin
+          inv_age[c] = inv_age[c] &&
+              32'(rows_ended_r[c]) <= 32'(passed_r[c]) + 32'(!rows_busy);
+        end else begin
+          inv_age[c] = inv_age[c] && 32'(rows_ended_r[c]) <= ROWS_OTHERS + 1;
+        end
+      end else if (walking && u_walk.state_r[c] == 3'd5) begin
+        inv_age[c] = inv_age[c] && 32'(age_r[c]) <= READ_END + 32'(hold_wait_r[c]);
+      end else if (walking && u_walk.fail_pend_r[c]) begin
+        inv_age[c] = inv_age[c] &&
+            32'(age_r[c]) <= READ_END + ROWS_IN_MAX + 1 + 32'(fail_wait_r[c]);
+      end
+
       inv_read[c] = 1'b1;
       if (reading) begin
         if (u_walk.rd_req_r[c]) begin
@@ -621,7 +676,9 @@ module abx_fv_walk
         a_fail_report : assert (ok_fail[c]);
         a_hold : assert (ok_hold[c]);
 `ifdef ABX_FV_WALK_AGE
-        a_walk : assert (ok_walk[c]);
+        a_walk : assert (ok_walk[c] && inv_age[c] && inv_read == '1 && inv_port == '1 &&
+                         inv_grant == '1 && inv_reads == '1 && inv_pos == '1 &&
+                         inv_rows && ok_rows && ok_passed == '1);
 `endif
         c_ready : cover (ctx_ready[c] && age_r[c] != '0);
       end
@@ -662,6 +719,8 @@ module abx_fv_walk
     assert property (inv_port[c]);
     i_grant :
     assert property (inv_grant[c]);
+    i_age :
+    assert property (inv_age[c]);
     c_ready :
     cover property (ctx_ready[c] && age_r[c] != '0);
   end
