@@ -1,9 +1,14 @@
 # Completion ordering of the used-ring writer, small build, four queues
-# Not run by make formal: k-induction at depth 3 did not close in 20 minutes.
-# The one-queue harness carries the ordering proof, and this harness runs in
-# a random Verilator run.
+# Not run by make formal, because no task closes. k-induction at depth 3 did not
+# close in 20 minutes, and at depth 1 (kind1) its induction step fails on
+# a_target, the check of the write in the arbiter's output register, which no
+# harness invariant covers. PDR proved none of the separate assertions in 5 minutes
+# and reached frame 2 of the joint one in 2 minutes, both stopped by hand. The
+# one-queue harness carries the ordering proof, and this harness runs in a
+# random Verilator run.
 [tasks]
 prove
+kind1
 pdr
 joint
 bmc
@@ -12,6 +17,9 @@ cover
 [options]
 prove: mode prove
 prove: depth 3
+kind1: mode prove
+kind1: depth 1
+kind1: timeout 600
 pdr: mode prove
 joint: mode prove
 bmc: mode bmc
@@ -21,6 +29,7 @@ cover: depth 30
 
 [engines]
 prove: smtbmc bitwuzla
+kind1: smtbmc bitwuzla
 pdr: abc pdr
 joint: abc pdr
 bmc: abc bmc3
