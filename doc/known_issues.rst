@@ -227,9 +227,14 @@ Features and sign-off steps not yet built
   because the small build accepts every format.
 - ``make formal`` proves the chain walker's phase bounds without a depth limit
   only at two queues and two contexts. Its whole-walk bound is not proved at
-  any size and is checked only by the random Verilator run, and at the small
-  build's four queues and eight contexts every walker bound rests on that run.
-- The four-queue completion harness is run in Verilator only.
+  any size. PDR did not close it in 10 minutes at two queues and two contexts,
+  and it is checked by the random Verilator run and to depth 47 from reset. At
+  the small build's four queues and eight contexts every walker bound rests on
+  the Verilator run.
+- The four-queue completion harness is run in Verilator only. No proof of it
+  closes: its induction step at depth 1 fails on the check of the write held in
+  the arbiter's output register, which no harness invariant covers, and PDR
+  proved none of its assertions in 5 minutes.
 - ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
   synthesized netlist have not been run.
 - The server upset campaign (``make campaign``) has not run to its end (see

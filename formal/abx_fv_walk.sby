@@ -2,15 +2,19 @@
 # The prove task runs PDR, unbounded, on the formal build: two queues and two
 # contexts, the smallest size at which two contexts and two queues contend for
 # the read port, the row counter and the failure report. The bmc task checks the
-# small build (four queues, eight contexts) to depth 16 from reset.
+# small build (four queues, eight contexts) to depth 16 from reset. The age task
+# adds the whole-walk bound to the prove task and is not run by make formal.
 [tasks]
 prove
+age
 bmc
 cover
 
 [options]
 prove: mode prove
 prove: timeout 420
+age: mode prove
+age: timeout 900
 bmc: mode bmc
 bmc: depth 16
 bmc: timeout 900
@@ -19,12 +23,15 @@ cover: depth 40
 
 [engines]
 prove: abc pdr
+age: abc pdr
 bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang --no-proc -D ABX_BUILD_FV -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
-~prove: read_slang --no-proc -D ABX_BUILD_SMALL -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
+age: read_slang --no-proc -D ABX_BUILD_FV -D ABX_FV_WALK_AGE -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
+bmc: read_slang --no-proc -D ABX_BUILD_SMALL -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
+cover: read_slang --no-proc -D ABX_BUILD_SMALL -D SYNTHESIS -D FORMAL --top abx_fv_walk abx_cfg_pkg.sv abx_pkg.sv abx_prio_enc.sv abx_rr_arb.sv abx_ring_cmd_check.sv abx_ring_walk.sv abx_ring_rows.sv abx_fv_pkg.sv abx_fv_walk.sv
 proc -norom
 prep -top abx_fv_walk
 

@@ -1,13 +1,14 @@
 // Chain walker progress harness
 
 // The prove task proves every bound of this harness without a depth limit on the
-// formal build (two queues, two contexts), except the whole-walk bound, which
-// only the random Verilator run checks. There, with STALL_MAX = 1 and RSP_MAX = 3,
-// a read waits at most 5 cycles for its grant (GRANT_MAX is 12), a walk grants
-// at most 22 reads 19 cycles apart, one row count takes at most 170 cycles and
-// lets at most one other job go first, a failure is reported within 4 cycles and
-// a hold lasts at most 3. The same assertions, with the invariants as their own
-// assertions, run as concurrent SVA in Verilator on the small build.
+// formal build (two queues, two contexts), except the whole-walk bound, which the
+// age task did not close in 10 minutes and the random Verilator run checks. With
+// STALL_MAX = 1 and RSP_MAX = 3, a read waits at most 5 cycles for its grant
+// (GRANT_MAX is 12), a walk grants at most 22 reads 19 cycles apart, one row count
+// takes at most 170 cycles and lets at most one other job go first, a failure is
+// reported within 4 cycles and a hold lasts at most 3. The same assertions, with
+// the invariants as their own assertions, run as concurrent SVA in Verilator on
+// the small build.
 
 module abx_fv_walk
   import abx_cfg_pkg::*;
