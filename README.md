@@ -142,7 +142,7 @@ Measured with `make synth BUILD=edge`. rdma fails only on paths from its abort a
 
 ### Chain walker bounds
 
-The walker harness is proved by PDR, with no depth limit, on the formal build (`ABX_BUILD_FV`, the small build with two queues and two contexts). That is the smallest size at which two contexts of two queues contend for the read port, the row counter and the failure report. The harness models a read port that stalls at most one cycle in a row and answers a read within three cycles of its issue. The proof holds because each bound is asserted together with invariants on the walker's, row counter's and harness's explicit state, and the invariants also run as assertions in Verilator.
+The walker harness is proved by PDR, with no depth limit, on the formal build (`ABX_BUILD_FV`, the small build with two queues and two contexts). That is the smallest size at which two contexts of two queues contend for the read port, the row counter and the failure report. The harness models a read port that stalls at most one cycle in a row and answers a read within three cycles of its issue. Each bound is asserted together with invariants on the explicit state of the walker, the row counter and the harness, which PDR needs to close it, and the invariants also run as their own assertions in Verilator.
 
 | bound | limit | result |
 |---|---|---|
@@ -153,6 +153,6 @@ The walker harness is proved by PDR, with no depth limit, on the formal build (`
 | one job in the row counter (`a_rows_job`) | 170 cycles | proved |
 | failure to its report (`a_fail_report`) | 4 cycles | proved |
 | hold after a descriptor-table read error (`a_hold`) | 3 cycles | proved |
-| whole walk (`a_walk`) | 938 cycles, from the limits above | not proved: the `age` task (PDR with phase invariants for it) stopped at its 10-minute limit, and a bounded check of it found no failure to depth 47 |
+| whole walk (`a_walk`) | 938 cycles, from the limits above | not proved: the `age` task (PDR with phase invariants for it) stopped at its 10-minute limit, and a bounded check of it (abc bmc3, from reset, run by hand) found no failure to depth 47 |
 
 Measured with `make fv-abx_fv_walk.prove` in 171 s. On the small build (four queues, eight contexts) the same assertions run only in the random Verilator run of `make formal`, and the `bmc` task of `formal/abx_fv_walk.sby`, a check to depth 16 from reset outside CI, has not been run since the invariants were added.
