@@ -155,4 +155,4 @@ The walker harness is proved by PDR, with no depth limit, on the formal build (`
 | hold after a descriptor-table read error (`a_hold`) | 3 cycles | proved |
 | whole walk (`a_walk`) | 938 cycles, from the limits above | not proved: the `age` task (PDR with phase invariants for it) stopped at its 10-minute limit, and a bounded check of it (abc bmc3, from reset, run by hand) found no failure to depth 47 |
 
-Measured with `make fv-abx_fv_walk.prove` in 171 s. On the small build (four queues, eight contexts) the same assertions run only in the random Verilator run of `make formal`, and the `bmc` task of `formal/abx_fv_walk.sby`, a check to depth 16 from reset outside CI, has not been run since the invariants were added.
+Measured with `make fv-abx_fv_walk.prove` in 171 s. The whole of `make -j 2 formal` took 188 s of wall time. On the small build (four queues, eight contexts) the same assertions run only in the random Verilator run of `make formal`, and the `bmc` task of `formal/abx_fv_walk.sby`, a check to depth 16 from reset outside CI, has not been run since the invariants were added.
