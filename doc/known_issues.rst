@@ -238,9 +238,16 @@ Features and sign-off steps not yet built
 - Coverage is measured on the small build only. The edge build's branches
   without FP are not counted, and CMD_INVALID detail 3 has no cover point
   because the small build accepts every format.
-- ``make formal`` proves completion order and nothing lost or duplicated across
-  a queue reset, but the chain walker's bounded progress only to depth 16, and
-  the four-queue completion harness is run in Verilator only.
+- ``make formal`` proves the chain walker's phase bounds without a depth limit
+  only at two queues and two contexts. Its whole-walk bound is not proved at
+  any size. PDR did not close it in 10 minutes at two queues and two contexts,
+  and it is checked by the random Verilator run and to depth 47 from reset. At
+  the small build's four queues and eight contexts every walker bound rests on
+  the Verilator run.
+- The four-queue completion harness is run in Verilator only. No proof of it
+  closes: its induction step at depth 1 fails on the check of the write held in
+  the arbiter's output register, which no harness invariant covers, and PDR
+  proved none of its assertions in 5 minutes.
 - ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
   synthesized netlist have not been run.
 - The server upset campaign (``make campaign``) has not run to its end (see

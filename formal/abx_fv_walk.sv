@@ -1,7 +1,14 @@
 // Chain walker progress harness
 
-// Proved only to a bound: the bmc task checks 16 cycles from reset. The
-// concurrent assertions below also run in a random Verilator run.
+// The prove task proves every bound of this harness without a depth limit on the
+// formal build (two queues, two contexts), except the whole-walk bound, which the
+// age task did not close in 10 minutes and the random Verilator run checks. With
+// STALL_MAX = 1 and RSP_MAX = 3, a read waits at most 5 cycles for its grant
+// (GRANT_MAX is 12), a walk grants at most 22 reads 19 cycles apart, one row count
+// takes at most 170 cycles and lets at most one other job go first, a failure is
+// reported within 4 cycles and a hold lasts at most 3. The same assertions, with
+// the invariants as their own assertions, run as concurrent SVA in Verilator on
+// the small build.
 
 module abx_fv_walk
   import abx_cfg_pkg::*;
@@ -400,6 +407,8 @@ module abx_fv_walk
   logic [NC-1:0][WAIT_W-1:0] fail_wait_r;
   logic [NC-1:0][2:0]        hold_wait_r;
   logic [ROWS_W-1:0]         rows_run_r;
+  logic [NC-1:0][AGE_W-1:0]  rows_in_r;
+  logic [NC-1:0][2:0]        rows_ended_r;
   logic                      rows_start;
   logic [NC-1:0]             rows_waiting;
 
@@ -421,6 +430,8 @@ module abx_fv_walk
       fail_wait_r <= '0;
       hold_wait_r <= '0;
       rows_run_r <= '0;
+      rows_in_r <= '0;
+      rows_ended_r <= '0;
     end else begin
       for (int c = 0; c < NC; c++) begin
         // Cycles since the walk started, while it still walks
@@ -456,6 +467,16 @@ module abx_fv_walk
         hold_wait_r[c] <= (ctx_busy[c] && !abort_r[c] && u_walk.state_r[c] == 3'd5) ?
             hold_wait_r[c] + 1'b1 : '0;
       end
+      for (int c = 0; c < NC; c++) begin
+        // Cycles in the row phase, and row counts that ended meanwhile
+        if (ctx_active[c] && u_walk.state_r[c] == 3'd2) begin
+          rows_in_r[c] <= rows_in_r[c] + 1'b1;
+          rows_ended_r[c] <= rows_ended_r[c] + 3'(rows_busy && (u_rows.abort || rows_done_valid));
+        end else begin
+          rows_in_r[c] <= '0;
+          rows_ended_r[c] <= '0;
+        end
+      end
       rows_run_r <= rows_busy ? rows_run_r + 1'b1 : '0;
       if (rows_start) begin
         rows_run_r <= '0;
@@ -486,6 +507,146 @@ module abx_fv_walk
     ok_rows = rows_run_r <= ROWS_W'(ROWS_JOB_MAX);
   end
 
+  // Strengthening invariants on explicit state. Each one is proved with the bound
+  // it supports, because the engine closes a bound only once the invariant holds.
+  localparam int unsigned RSP_PIPE = STALL_MAX + RSP_MAX;
+  localparam logic [5:0] READS_HELD = 6'(READS_MAX);
+
+  logic [NC-1:0] inv_pos;
+  logic [NC-1:0] inv_reads;
+  logic [NC-1:0] inv_read;
+  logic [NC-1:0] inv_port;
+  logic [NC-1:0] inv_grant;
+  logic [NC-1:0] inv_age;
+
+  // Whole-walk budget from the tighter grant bound: the read phase, up to two
+  // other row counts and its own, then the failure report
+  localparam int unsigned GRANT_REAL = STALL_MAX + (REQS - 1) * (STALL_MAX + 1);
+  localparam int unsigned WAIT_REAL = RSP_PIPE + 4 + GRANT_REAL;
+  localparam int unsigned READ_STEP = WAIT_REAL + 1;
+  localparam int unsigned READ_END = READS_MAX * READ_STEP + WAIT_REAL + 1;
+  localparam int unsigned ROWS_STEP = ROWS_JOB_MAX + 2;
+  localparam int unsigned ROWS_IN_MAX = (ROWS_OTHERS + 1) * ROWS_STEP + ROWS_JOB_MAX + 1;
+  localparam int unsigned AGE_ALL = READ_END + ROWS_IN_MAX + FAIL_MAX + 2;
+
+  if (AGE_ALL > WALK_MAX) begin : g_budget
+    $error("abx_fv_walk: the invariants allow a walk longer than WALK_MAX");
+  end
+  logic          inv_rows;
+  logic [ROWS_W-1:0] rows_spent;
+
+  // Row counter cycles spent on this job so far, at most
+  always_comb begin
+    rows_spent = ROWS_W'(u_rows.index_r) * ROWS_W'(DBUF_CYCLES);
+    case (u_rows.state_r)
+      3'd1: rows_spent = rows_spent + ROWS_W'(1);
+      3'd2: rows_spent = rows_spent + ROWS_W'(2);
+      3'd3: rows_spent = rows_spent + ROWS_W'(18) - ROWS_W'(u_rows.bit_r);
+      3'd4: rows_spent = rows_spent + ROWS_W'(19);
+      3'd5: rows_spent = rows_spent + ROWS_W'(20);
+      default: ;
+    endcase
+    inv_rows = !rows_busy || (u_rows.state_r != 3'd7 && rows_run_r <= rows_spent &&
+                              u_rows.count_r != '0 &&
+                              u_rows.count_r <= 4'(MAX_DBUFS) &&
+                              {1'b0, u_rows.index_r} < u_rows.count_r);
+  end
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      logic walking;
+      logic reading;
+      logic [5:0] earlier;
+      logic at_port;
+      logic at_rsp;
+      logic at_w1;
+
+      walking = ctx_busy[c] && !abort_r[c];
+      reading = walking && u_walk.state_r[c] == 3'd1;
+
+      // Chain position within its limit, and a job that reaches the row counter has rows
+      inv_pos[c] = u_walk.limit_r[c] <= 4'(MAX_CHAIN);
+      if (reading && u_walk.kind_r[c] != 2'd0) begin
+        inv_pos[c] = inv_pos[c] && u_walk.pos_r[c] != '0 &&
+            {1'b0, u_walk.pos_r[c]} <= {1'b0, u_walk.limit_r[c]} + 5'(u_walk.kind_r[c] == 2'd2);
+      end
+      if (u_walk.state_r[c] == 3'd2) begin
+        inv_pos[c] = inv_pos[c] && job[c].dbuf_count != '0 &&
+            job[c].dbuf_count <= 4'(MAX_DBUFS);
+      end
+
+      // Reads so far: the head, then at most two for each table entry before this one
+      earlier = '0;
+      if (u_walk.kind_r[c] != 2'd0) begin
+        earlier = 6'd2 * 6'(u_walk.pos_r[c]) - 6'd1 +
+            6'(u_walk.kind_r[c] == 2'd1 && u_walk.split_r[c]);
+      end
+      inv_reads[c] = 1'b1;
+      if (reading) begin
+        inv_reads[c] = reads_r[c] <= earlier + 6'(!u_walk.rd_req_r[c]);
+      end else if (walking) begin
+        inv_reads[c] = reads_r[c] <= READS_HELD;
+      end
+
+      // Where the read of a walking context is, and how long it has taken
+      at_port = out_valid_r && !out_poll_r && out_ctx_r == ctx_t'(c);
+      at_rsp = walk_rsp_valid && rsp_r.tag == RING_TAG_W'(c);
+      at_w1 = u_walk.w1_valid_r && u_walk.w1_ctx_r == ctx_t'(c);
+      inv_port[c] = !ost_r[c] || (oage_r[c] != '0 && oage_r[c] <= 3'(RSP_MAX));
+      for (int d = 0; d < NC; d++) begin
+        if (d != c && ost_r[c] && ost_r[d]) begin
+          inv_port[c] = inv_port[c] && oage_r[c] != oage_r[d];
+        end
+      end
+      // A waiting read is granted after at most one other read of every requester,
+      // each holding the port for at most STALL_MAX + 1 cycles
+      inv_grant[c] = 32'(grant_wait_r[c]) <= STALL_MAX + (REQS - 1) * (STALL_MAX + 1);
+
+      // Age of the walk, phase by phase
+      inv_age[c] = 32'(age_r[c]) <= AGE_ALL;
+      if (reading) begin
+        inv_age[c] = inv_age[c] &&
+            32'(age_r[c]) <= 32'(reads_r[c]) * READ_STEP + 32'(read_wait_r[c]);
+      end else if (walking && u_walk.state_r[c] == 3'd2) begin
+        inv_age[c] = inv_age[c] && 32'(age_r[c]) <= READ_END + 32'(rows_in_r[c]);
+        if (rows_busy) begin
+          inv_age[c] = inv_age[c] && 32'(rows_in_r[c]) <=
+              32'(rows_ended_r[c]) * ROWS_STEP + 32'(rows_run_r) + 1;
+        end else begin
+          inv_age[c] = inv_age[c] && 32'(rows_in_r[c]) <= 32'(rows_ended_r[c]) * ROWS_STEP;
+        end
+        if (rows_waiting[c]) begin
+          inv_age[c] = inv_age[c] &&
+              32'(rows_ended_r[c]) <= 32'(passed_r[c]) + 32'(!rows_busy);
+        end else begin
+          inv_age[c] = inv_age[c] && 32'(rows_ended_r[c]) <= ROWS_OTHERS + 1;
+        end
+      end else if (walking && u_walk.state_r[c] == 3'd5) begin
+        inv_age[c] = inv_age[c] && 32'(age_r[c]) <= READ_END + 32'(hold_wait_r[c]);
+      end else if (walking && u_walk.fail_pend_r[c]) begin
+        inv_age[c] = inv_age[c] &&
+            32'(age_r[c]) <= READ_END + ROWS_IN_MAX + 1 + 32'(fail_wait_r[c]);
+      end
+
+      inv_read[c] = 1'b1;
+      if (reading) begin
+        if (u_walk.rd_req_r[c]) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 4 + 32'(grant_wait_r[c]);
+        end else if (at_port) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= 1 + 32'(stall_r);
+        end else if (ost_r[c]) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= 1 + STALL_MAX + 32'(oage_r[c]);
+        end else if (at_rsp) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 2;
+        end else if (at_w1) begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 3;
+        end else begin
+          inv_read[c] = 32'(read_wait_r[c]) <= RSP_PIPE + 4;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -502,21 +663,23 @@ module abx_fv_walk
 
   always_comb begin
     if (!init_r && i_rst_n) begin
-      a_rows_job : assert (ok_rows);
+      a_rows_job : assert (ok_rows && inv_rows && inv_pos == '1);
     end
   end
 
   for (genvar c = 0; c < NC; c++) begin : g_check
     always_comb begin
       if (!init_r && i_rst_n) begin
-        a_grant : assert (ok_grant[c]);
-        a_read : assert (ok_read[c]);
-        a_reads : assert (ok_reads[c]);
+        a_grant : assert (ok_grant[c] && inv_grant[c]);
+        a_read : assert (ok_read[c] && inv_read[c] && inv_port == '1 && inv_grant == '1);
+        a_reads : assert (ok_reads[c] && inv_reads[c] && inv_pos[c]);
         a_rows_fair : assert (ok_passed[c]);
         a_fail_report : assert (ok_fail[c]);
         a_hold : assert (ok_hold[c]);
 `ifdef ABX_FV_WALK_AGE
-        a_walk : assert (ok_walk[c]);
+        a_walk : assert (ok_walk[c] && inv_age[c] && inv_read == '1 && inv_port == '1 &&
+                         inv_grant == '1 && inv_reads == '1 && inv_pos == '1 &&
+                         inv_rows && ok_rows && ok_passed == '1);
 `endif
         c_ready : cover (ctx_ready[c] && age_r[c] != '0);
       end
@@ -529,6 +692,8 @@ module abx_fv_walk
 
   a_rows_job :
   assert property (rows_busy |-> ok_rows);
+  i_rows :
+  assert property (inv_rows);
 
   for (genvar c = 0; c < NC; c++) begin : g_sva
     a_grant :
@@ -545,6 +710,18 @@ module abx_fv_walk
     assert property (u_walk.state_r[c] == 3'd5 |-> ok_hold[c]);
     a_walk :
     assert property (ctx_active[c] |-> ok_walk[c]);
+    i_pos :
+    assert property (inv_pos[c]);
+    i_reads :
+    assert property (inv_reads[c]);
+    i_read :
+    assert property (inv_read[c]);
+    i_port :
+    assert property (inv_port[c]);
+    i_grant :
+    assert property (inv_grant[c]);
+    i_age :
+    assert property (inv_age[c]);
     c_ready :
     cover property (ctx_ready[c] && age_r[c] != '0);
   end
