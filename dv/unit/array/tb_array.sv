@@ -373,6 +373,21 @@ module tb_array;
         mismatches++;
       end
     end
+
+    // Blame only the upset's own pass for a data upset. A control upset may also blame the
+    // passes whose pass_seq is one bit away, because the bad bit may be the sequence itself.
+    if (fault_kind inside {F_A_DATA, F_B_DATA, F_CELL_A, F_CELL_B}) begin
+      foreach (error_seq[i]) begin
+        bit own;
+        own = 0;
+        foreach (fault_seq[f]) if (error_seq[i] == fault_seq[f]) own = 1;
+        if (!own) begin
+          $display("  error at cycle %0d blames pass_seq %0d, which no %s upset touched",
+                   error_time[i], error_seq[i], fault_kind.name());
+          mismatches++;
+        end
+      end
+    end
   endtask
 
   // Compare drains and checks as they leave the array
