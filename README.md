@@ -27,18 +27,19 @@ One package (`rtl/pkg/abx_cfg_pkg.sv`) defines the builds, selected by a define.
 | server | `rtl/abx_server.f` | 64 x 32 + check column | INT8, INT4, E4M3, MXFP4 | 1 MiB | 512 bits | 8 |
 | edge | `rtl/abx_edge.f` | 32 x 16 + check column | INT8, INT4 | 256 KiB | 256 bits | 4 |
 | small (simulation only) | `rtl/abx_small.f` | 8 x 8 + check column | all four | 32 KiB | 256 bits | 4 |
+| wide (simulation only) | `rtl/abx_wide.f` | 8 x 32 + check column | all four | 256 KiB | 512 bits | 8 |
 
 ## Features
 
 - Eight (server) or four (edge) split-ring job queues with direct and indirect chains, one to eight D descriptors, chain and command validation, NO_NOTIFY handling, and in-order completion per queue with batched used.idx writes.
 - M/N/K loop nest over 256 x 256 super-tiles in K steps of 512 (server), double-buffered in the scratchpad, with up to three jobs overlapped. A retried pass completes its row block in order, and bias and scale halves are freed on a release from post-processing.
-- MAC cells with separate multiply and accumulate stages for INT8, INT4, E4M3 and MXFP4, a check column computing A x (B row sums), operand and control-tag parity checked where the chains leave the array, and parity on each cell's own tags.
-- A feeder whose control state is triplicated with a majority vote or carries SECDED, and four-bit panels stored as row pairs so that INT4 feeds one K pair a cycle in every orientation.
-- Accumulator lanes with INT32 accumulation and FP32 block folding, three tile-buffer slots so that passes follow each other without waiting, checksum compare and one retry of a failed pass, parity on every tile-buffer entry, and FP partial-sum preload under flow control.
+- MAC cells with separate multiply and accumulate stages for INT8, INT4, E4M3 and MXFP4, a check column computing A x (B row sums), operand and control-tag parity checked where the chains leave the array, and parity on each cell's own tags. Each half row drains through its own pipelined OR tree, so INT4 and MXFP4 run at one K pair a cycle (4,096 products a cycle on the server build).
+- A feeder whose control state is triplicated with a majority vote or carries SECDED, four-bit panels stored as row pairs so that INT4 and MXFP4 feed one K pair a cycle in every orientation, E8M0 scale lines read on a scratchpad port of their own, and a short last MXFP4 block padded with zero elements to 32.
+- Accumulator lanes with two fold paths each, one per half row, with INT32 accumulation and FP32 block folding (128 FP32 fold adders on the server build), three tile-buffer slots so that passes follow each other without waiting, checksum compare over both halves and one retry of a failed pass, parity on every tile-buffer entry, and partial-sum writeback and preload on two scratchpad ports so that they run at the same time.
 - Post-processing with scale, bias, ReLU or clamp and requantization to INT8, E4M3 or FP32, or raw INT32 output.
 - A 16-bank scratchpad with (72,64) SECDED that folds the line address into the check bits, a scrubber with its own counters and a post-reset clear reported in STATUS.SPAD_READY.
 - Read engine with a 64-entry tracker, per-ID order queues, realignment and an operand kind in every read error. Write engine with byte strobes, D rows that follow each other in memory joined into one burst up to the 4 KiB page end, reserved completion credits and per-job B tracking.
-- Job aborts on read and write errors, cycle budget, needs-reset and queue reset, with every unit draining its own work. One error-log entry per failed job, stray responses logged with their ID, and per-queue interrupts with count and timer coalescing.
+- Job aborts on read and write errors, cycle budget, needs-reset and queue reset, with every unit draining its own work. One error-log entry per failed job, stray responses logged with their ID, per-queue interrupts with count and timer coalescing, and a 64-bit count of the cycles in which the array is busy with a pass (ARRAY_BUSY).
 
 The specification that verification works from is `doc/interface.rst`. The C register header is `sw/include/abx_regs.h`. `doc/design_review.rst` keeps the review table and `doc/known_issues.rst` lists every failing test, missed target and feature not yet built.
 
