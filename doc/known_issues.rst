@@ -14,12 +14,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - top_rate_int8, top_rate_int4, top_rate_e4m3, top_rate_mxfp4
-     - The tests take products per busy array cycle from ARRAY_BUSY, which
-       reads 0 until the array busy counter is built, so every orientation
-       fails with no busy cycle counted. MXFP4 is also fed one K pair every
-       other cycle, half of its peak of 4,096 products a cycle on the server
-       build.
+   * - top_rate_int8, top_rate_e4m3
+     - The tests divide a job's M x N x K by the increase of ARRAY_BUSY and
+       require at least 99 % of the peak in every orientation. With A
+       transposed and B not, INT8 and E4M3 jobs on the small build reach 60.7
+       products a busy cycle against a peak of 64, because the feeder leaves
+       56 bubbles in 1,080 busy cycles. The other orientations reach 63.9 to
+       64.0. INT4 and MXFP4 reach the peak of 128 in every orientation
+       (top_rate_int4, top_rate_mxfp4).
+   * - int4 full K-step passes back to back (``dv/unit/acc/run.sh``)
+     - An INT4 pass preloads its partial sums only after the pass is
+       accepted, so in INT4 a slot's writeback and the next preload never run
+       in the same cycle, and the array idled 546 cycles in this test on the
+       small build. The MXFP4 test of the same kind passes, with writeback
+       and preload taken together.
    * - coverage (``make coverage``)
      - 2 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps, which only
@@ -75,20 +83,14 @@ Targets not met or not measured
        summarize a stopped or running campaign with ``dv/fault/campaign.sh
        -S`` on its folder.
    * - Products a cycle in each format and orientation
-     - One more K step, orientations An Bn, At Bn, An Bt and At Bt. Server
-       build, K 256 (``make perf``): INT8 1,389, 721, 2,283 and 1,390
-       against 2,048; E4M3 1,545, 772, 2,958 and 1,531 against 2,048; MXFP4
-       1,218, 743, 3,125 and 1,170 against 4,096. Edge build, K 128, with
-       three accumulator slots (``make test``): INT8 308, 170, 499 and 316
-       against 512; INT4 370, 220, 1,796 and 379 against 1,024. The server
-       figures were taken with two slots. The span method cannot isolate
-       array time, since no register counts array cycles, and the An Bt
-       figures above the peak show it. MXFP4 feeds one K pair every other
-       cycle by the architecture, which caps it at 2,048 products a cycle on
-       the server build against the 4,096 of the requirements. These figures
-       are from the span method. The rate tests now divide a job's M x N x K
-       by the increase of ARRAY_BUSY and have no figures yet, because the
-       counter reads 0 until it is built.
+     - Measured on the small build only, as products a busy array cycle from
+       ARRAY_BUSY (``make test``, top_rate_int8, top_rate_int4, top_rate_e4m3
+       and top_rate_mxfp4), orientations An Bn, At Bn, An Bt and At Bt: INT8
+       63.9, 60.7, 64.0 and 64.0 against 64, E4M3 64.0, 60.7, 64.0 and 64.0
+       against 64, INT4 and MXFP4 128.0 in every orientation against 128.
+       The server figures and the utilization of a 512 x 512 x 1024 job in
+       each format and orientation (``make perf``) were not measured on this
+       tree.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.84 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
@@ -157,11 +159,11 @@ Weaknesses found by review, probes and unit tests
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
        stash adds two majority gates (read pointer, then the entry's slot)
-       before the pop decision. The server accumulator lane alone, with the
-       protected stash, misses the clock by 208.6 ps, all in the converter's
-       leading-zero count and normalizing shift, and its stash paths meet the
-       clock with 575.4 ps to spare (``make sta BUILD=server
-       UNITS=abx_acc_lane``). The accumulator as a whole has not been timed.
+       before the pop decision. The server accumulator lane alone, with two
+       fold paths and the converter in separate stages, meets the clock with
+       +17.5 ps, its worst path at the join of the two half sums (synthesized
+       with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` on the lane
+       alone). The accumulator as a whole has not been timed.
    * - Feeder registers still without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
@@ -202,12 +204,11 @@ Weaknesses found by review, probes and unit tests
      - Jobs use the array in dispatch order, so a job whose reads are slow
        without an error delays the jobs dispatched after it on every queue
        until its cycle budget expires. A job without a budget is not bounded.
-   * - Progress of a stopped top-level test
-     - ``dv/run_tests.sh`` writes each test's output to its log through a
-       block buffer, so a test stopped by its wall-clock limit or killed can
-       leave an empty log without its progress lines. Two runs of the script
-       cannot share a build folder, because each deletes the folder's logs
-       when it starts.
+   * - Two runs of one build folder
+     - Two runs of ``dv/run_tests.sh`` cannot share a build folder, because
+       each deletes the folder's logs when it starts. Each test's output now
+       goes to its log line by line, so a test stopped by its wall-clock
+       limit keeps its progress lines.
    * - Accumulator unit testbench on the server configuration
      - The accumulator testbench's test program builds without C++
        optimization, because gcc takes over an hour to optimize it. Built
@@ -223,13 +224,53 @@ Weaknesses found by review, probes and unit tests
        optimize its test program, and only the RTL beside it compiles with
        ``-O1``. The feeder and array testbenches now also build with
        ``--x-assign unique``, like the others.
+   * - Post-processing per tile with bias, scale and FP32 output
+     - Post takes about 185 cycles for a 64 x 32 tile on the server build
+       with bias, scale and FP32 output at 80 % scratchpad acceptance, not
+       the 128 of the plan, because each beat writes a whole staging line. FP
+       passes shorter than about 190 cycles are then post-bound. At 256-cycle
+       passes no tile is late (``dv/unit/post/run.sh``, paced test: the last
+       beat 71 cycles before the next pass ends on the server build, 26 on
+       edge at 128-cycle passes, 37 on small at 64-cycle passes). At 32-cycle
+       passes on the small build one tile of 64 was one cycle late.
+   * - Missing first drain of a half row
+     - When the first drain of a half row is missing in MXFP4 (an upset cell
+       at column 16 on the server build), the half's walk is shifted and can
+       spill into a pass that follows at once, which is then marked bad and
+       retried too. The result is never silent. This comes from reading the
+       RTL, and the tests at the half boundary passed.
+   * - Feeder unit testbench and bank conflicts
+     - The feeder testbench answers each scratchpad port on its own, so its
+       rates (one K or one K pair a busy cycle in every format and
+       orientation on the small build) include no bank conflicts between the
+       A, B and scale ports. The top-level rate tests include them. MXFP4
+       scale-line poison is not tested in the feeder testbench.
+   * - Size of the feeder's top module
+     - ``rtl/feed/abx_feed.sv`` has grown to about 740 lines of logic, past
+       the house limit of about 600, and has not been split.
+   * - Rate test criterion
+     - The 99 % of the peak that the rate tests require in every orientation
+       is the testbench's allowance for late lines, not a figure of the
+       requirements.
+   * - Upset test of MXFP4 cell tags
+     - top_mxfp4_tag_upset finds the cell's tag registers by name
+       (``g_row[r].g_col[c].u_cell.*_r``), so a renamed flop makes it fail
+       with "no tag register found" until the name is given with ``+TAG=``
+       or ``+CELL=``.
+   * - Random run of the walker harness
+     - The Verilator run of the chain walker harness completes few walks
+       (101 ready against 43,851 failed in 200,000 cycles), so it exercises
+       the row-counter phases lightly, and the whole-walk bound rests on it.
 
 Features and sign-off steps not yet built
 -----------------------------------------
 
 - Mutants (deliberate test bugs, ``dv/mutants/mutants.tsv``): every row has
   a verdict, recorded at the end of the table. 29 are killed and run in CI,
-  and m33 is waived as equivalent (the negated product term of the edge
+  and m33 is waived as equivalent. m19 left the table because its line of
+  the accumulator lane is gone, and m36 was drawn in its place; it survived
+  the array testbench until the data-upset tests were made to fail on a pass
+  that no upset touched (the negated product term of the edge
   build's integer path is always zero). m21 is killed by the feeder
   testbench, because the four-bit decode it changes feeds only the B row
   sums of the check column. m35 is killed by the post-processing
