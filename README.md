@@ -104,8 +104,8 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.84 beats a cycle (server), 0.88 (edge) | `dv/unit/rdma/run.sh` |
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.584 beats a cycle (server), 0.458 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
-| Synthesis, server build, ASAP7 | 7,664,728 cells, 1,147,436 flops, 1,585 RAM macros, 1,654,691 um2 in 71 minutes of Yosys (summed over the parts); every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: cmpl, csr, ras, ring, seq and wdma meet, rdma misses by 294.4 ps from its abort input only (+51.8 ps register to register), and the accumulator lane alone misses by 208.6 ps. Table below. | `make synth BUILD=server`, `make sta BUILD=server UNITS=...` |
-| Synthesis, edge build, ASAP7 | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
+| Synthesis, server build, ASAP7, on the tree before MXFP4 at full rate and the timing changes to rdma, the accumulator lane and the feeder (their figures alone after the changes are in `doc/known_issues.rst`) | 7,664,728 cells, 1,147,436 flops, 1,585 RAM macros, 1,654,691 um2 in 71 minutes of Yosys (summed over the parts); every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: cmpl, csr, ras, ring, seq and wdma meet, rdma misses by 294.4 ps from its abort input only (+51.8 ps register to register), and the accumulator lane alone misses by 208.6 ps. Table below. | `make synth BUILD=server`, `make sta BUILD=server UNITS=...` |
+| Synthesis, edge build, ASAP7, on the same earlier tree | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.3 % (932 of 939 points), branches 98.6 % (1,773 of 1,798), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds proved without a depth limit on two queues and two contexts (abc pdr), its whole-walk bound checked in Verilator only. Table below. | `make formal` |
