@@ -14,14 +14,16 @@ Failing tests
 
    * - Test
      - Reason
-   * - top_rate_int8, top_rate_e4m3
+   * - top_rate_int8, top_rate_int4, top_rate_e4m3
      - The tests divide a job's M x N x K by the increase of ARRAY_BUSY and
-       require at least 99 % of the peak in every orientation. With A
-       transposed and B not, INT8 and E4M3 jobs on the small build reach 60.7
-       products a busy cycle against a peak of 64, because the feeder leaves
-       56 bubbles in 1,080 busy cycles. The other orientations reach 63.9 to
-       64.0. INT4 and MXFP4 reach the peak of 128 in every orientation
-       (top_rate_int4, top_rate_mxfp4).
+       require at least 99 % of the peak in every orientation. One
+       orientation falls short, because the feeder leaves bubbles inside the
+       pass. On the small build, A transposed and B not: INT8 and E4M3 60.7
+       products a busy cycle against 64 (56 bubbles in 1,080 busy cycles).
+       On the edge build, neither transposed: INT8 492.3 against 512 and
+       INT4 989.2 against 1,024. Every other orientation reaches 63.9 to the
+       full peak, and INT4 and MXFP4 reach 128 in every orientation on the
+       small build (top_rate_mxfp4 passes).
    * - int4 full K-step passes back to back (``dv/unit/acc/run.sh``)
      - An INT4 pass preloads its partial sums only after the pass is
        accepted, so in INT4 a slot's writeback and the next preload never run
@@ -83,14 +85,15 @@ Targets not met or not measured
        summarize a stopped or running campaign with ``dv/fault/campaign.sh
        -S`` on its folder.
    * - Products a cycle in each format and orientation
-     - Measured on the small build only, as products a busy array cycle from
-       ARRAY_BUSY (``make test``, top_rate_int8, top_rate_int4, top_rate_e4m3
-       and top_rate_mxfp4), orientations An Bn, At Bn, An Bt and At Bt: INT8
-       63.9, 60.7, 64.0 and 64.0 against 64, E4M3 64.0, 60.7, 64.0 and 64.0
-       against 64, INT4 and MXFP4 128.0 in every orientation against 128.
-       The server figures and the utilization of a 512 x 512 x 1024 job in
-       each format and orientation (``make perf``) were not measured on this
-       tree.
+     - Measured as products a busy array cycle from ARRAY_BUSY (``make
+       test``, top_rate_int8, top_rate_int4, top_rate_e4m3 and
+       top_rate_mxfp4), orientations An Bn, At Bn, An Bt and At Bt. Small
+       build: INT8 63.9, 60.7, 64.0 and 64.0 against 64, E4M3 64.0, 60.7,
+       64.0 and 64.0 against 64, INT4 and MXFP4 128.0 in every orientation.
+       Edge build: INT8 492.3, 512.0, 512.0 and 512.0 against 512, INT4
+       989.2, 1,024.0, 1,024.0 and 1,024.0 against 1,024. The server figures
+       and the utilization of a 512 x 512 x 1024 job in each format and
+       orientation (``make perf``) were not measured on this tree.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.84 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with

@@ -98,7 +98,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
 | Upset campaign, server build | Stopped after 1,681 of 2,000 upsets (0 to 837 and 1,000 to 1,842) in INT8 and INT4 jobs: 1,444 without effect, 204 corrected, 33 detected, no wrong result and no hang. 100.00 % of the 237 upsets with an effect were detected or corrected (14.10 % of all upsets), target 99 %. | `make campaign` (stopped) |
-| Products a busy array cycle (ARRAY_BUSY), small build, orientations An Bn / At Bn / An Bt / At Bt | INT8 63.9 / 60.7 / 64.0 / 64.0 against 64, E4M3 64.0 / 60.7 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. The server figures were not measured on this tree. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suite top_small) |
+| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 60.7 / 64.0 / 64.0 against 64, E4M3 64.0 / 60.7 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 492.3 / 512.0 / 512.0 / 512.0 against 512, INT4 989.2 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. The server figures were not measured on this tree. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge) |
 | Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the scratchpad ports answering without bank conflicts | `dv/unit/feed/run.sh` |
 | Array busy cycles over the span of a 512 x 512 x 1024 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | INT8 100 %, INT4 99.2 % (4,064 of 4,096 products a cycle), MXFP4 99.6 % (4,080 of 4,096); 97.9 % over the whole run from the first load | `dv/unit/seq/run.sh` (perf_gemm) |
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.84 beats a cycle (server), 0.88 (edge) | `dv/unit/rdma/run.sh` |
