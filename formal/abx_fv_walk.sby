@@ -4,6 +4,8 @@
 # the read port, the row counter and the failure report. The bmc task checks the
 # small build (four queues, eight contexts) to depth 16 from reset. The age task
 # adds the whole-walk bound to the prove task and is not run by make formal.
+# The prove task closes in about three minutes alone. Its limit is 40 minutes,
+# because in CI it shares the cores with every other target.
 [tasks]
 prove
 age
@@ -12,7 +14,7 @@ cover
 
 [options]
 prove: mode prove
-prove: timeout 420
+prove: timeout 2400
 age: mode prove
 age: timeout 900
 bmc: mode bmc
