@@ -9,6 +9,7 @@ public_flat_rw -module "abx_feed*" -var "*_r"
 
 // Feeder storage and the B row-sum tree, whose registers carry no _r suffix
 public_flat_rw -module "abx_vote_fifo" -var "mem"
+public_flat_rw -module "abx_vote_fifo" -var "vote_mem"
 public_flat_rw -module "abx_feed_bsum" -var "lo"
 public_flat_rw -module "abx_feed_bsum" -var "hi"
 

@@ -663,12 +663,61 @@ task automatic test_top_upset_retry();
     note = changed ? "" : ", register unchanged before the upset";
     $display("[%0t] attempt %0d: upset %s bit %0d%s", $time, a, flop_name(flop), bit_index, note);
 
-    // The job must come back OK and exact whether or not the upset mattered
+    // The job must come back OK and exact whether or not the upset mattered, unless a
+    // tile-buffer entry was upset after its pass passed its checks: the writeback then
+    // meets the parity error and fails the job with CHECKSUM detail 2 and no retry
     scoreboard.expect_no_retry = 0;
-    drain_returns(rings[0], 0, returned, 400_000);
-    if (returned.size() == 0) return;
-    check_upset_ok(job, retried);
-    if (retried) effective++;
+    wait_single(job, 400_000, seen);
+    if (!seen) begin
+      abx_tb_report::error($sformatf("%s never returned after the upset", job.name));
+      return;
+    end
+    if (job.status[0] == ABX_ST_OK) begin
+      drain_returns(rings[0], 0, returned, 1_000);
+      if (returned.size() == 0) return;
+      check_upset_ok(job, retried);
+      if (retried) effective++;
+    end else begin
+      bit [31:0] retries;
+      log_entry_t entries[$];
+      $display("[%0t] %s failed with code %h detail %h after %0d retries", $time, job.name,
+               job.status[0], job.status[1], job.status[2]);
+      abx_tb_report::check(abx_tb_report::contains(flop_name(flop), ".buf_r") &&
+                           job.status[0] == ABX_ST_CHECKSUM &&
+                           job.status[1] == ABX_CSUM_WRITEBACK_PARITY && job.status[2] == 0,
+                           $sformatf(
+                           "%s: status %h detail %h retries %0d after an upset of %s, expected OK",
+                           job.name,
+                           job.status[0],
+                           job.status[1],
+                           job.status[2],
+                           flop_name(
+                               flop
+                           )
+                           ));
+      axil.read32(16'(ABX_TILE_RETRY), retries);
+      abx_tb_report::check(retries == 0, $sformatf(
+                           "%s: TILE_RETRY %0d for a parity error at writeback", job.name, retries
+                           ));
+      for (int poll = 0; poll < 40 && entries.size() == 0; poll++) begin
+        read_error_log(entries);
+        if (entries.size() == 0) wait_cycles(25);
+      end
+      abx_tb_report::check(
+          entries.size() == 1 && entries[0].code == 8'(ABX_ST_CHECKSUM) && entries[0].queue == 0 &&
+          entries[0].head == 16'(job.head),
+          $sformatf(
+          "%s: error log holds%s, expected one CHECKSUM entry for head %0d",
+          job.name,
+          log_text(
+              entries
+          ),
+          job.head
+          ));
+      rings[0].used_seen++;
+      rings[0].pending.delete();
+      effective++;
+    end
     if (changed) live++;
     check_block_goes_on(1000 + a);
     if (abx_tb_report::errors != 0) return;
