@@ -109,7 +109,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.3 % (932 of 939 points), branches 98.6 % (1,773 of 1,798), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` |
 | Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds proved without a depth limit on two queues and two contexts (abc pdr), its whole-walk bound checked in Verilator only. Table below. | `make formal` |
-| Top-level suites | Small build: 77 tests, all pass. Edge build: 78 tests, 76 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the 41 tests of its list have run and passed on it, and 29 of the 30 tests of the server long list have also passed on it, on the RTL before the protected accumulator stash. top_port_limits (about 2.5 million cycles) has no verdict there. | `make test` (suites top_small, top_edge); `make long` (suites top_server, server_long) |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 108 rows on the fault-injection testbench with coverage; top_rate_int8 and top_rate_e4m3 are known failures. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, 77 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the server list (then 41 tests) last ran whole on it on the RTL before the protected accumulator stash, where all passed, and 29 of the 30 tests of the server long list passed on the same RTL; top_port_limits (about 2.5 million cycles) has no verdict there. Neither list has run on the server build with MXFP4 at full rate. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
