@@ -105,22 +105,19 @@ Targets not met or not measured
        (``dv/unit/wdma/run.sh``, store_throughput). Rows with a pitch larger
        than the row length still take one burst each, and joins stop between
        row blocks and between descriptors.
-   * - CI within half an hour
-     - Not shown. The last complete CI run took 3,410 s on eight cores, with
-       the server list on the server build, whose testbench took more than 30
-       minutes to compile. That list now runs in CI on the wide build (the
-       server's port, queues, formats and row width on 8 rows) and on the
-       server build only in ``make long``, and suite top_small of ``make
-       test`` and ``make coverage`` share one instrumented small build and
-       run. The whole of ``.ci/run`` has not been timed on a clean clone
-       since then: a run started on a clean clone was stopped when the shared
-       machine ran out of memory, and the builds were then measured one at a
-       time with two jobs on a machine loaded by other builds (see the CI
-       table in README). The wide build passed all 41 tests of the server
-       list, in 142 s of simulation CPU time. The instrumented small build,
-       the edge build, the unit testbenches and the other targets were not
-       timed, and whether CI fits 100 minutes on two cores is not measured. The server elaboration needs more than 10 GB and waits for
-       free memory.
+   * - CI within half an hour, and within 100 minutes on two cores
+     - Missed. One run of ``.ci/run`` on a clean clone with an empty HOME
+       took 2,612 s on eight cores against the 1,800 s aimed at, and 16,941 s
+       of CPU time, so two cores need at least 8,470 s (141 minutes) against
+       the 100 minutes aimed at. ``taskset -c 0,1 bash .ci/run`` has not been
+       run. The long poles are the three top-level testbench builds (1,218
+       to 1,434 s each with three compile jobs, while the other targets
+       compile beside them), the top-level suites (about 5,200 s of CPU
+       together), the mutant rows (3,937 s of CPU) and coverage (1,959 s of
+       CPU). The server list runs in CI on the wide build, and suite
+       top_small and ``make coverage`` share one instrumented small build and
+       run. The run was made before the last fixes to the upset tests and the
+       walker proof's time limit (see README).
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------

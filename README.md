@@ -59,15 +59,15 @@ CI runs three builds at the top level:
 - wide: the server list (`dv/tests/server.list`) on a reduced build with the server build's 512-bit port, eight queues, all four formats and 32 columns, on 8 rows (`rtl/abx_wide.f`, suite top_wide). A 16-cycle MXFP4 block fills a half row's drain tree exactly as it does on the server build.
 - edge: the edge list (`dv/tests/edge.list`, suite top_edge).
 
-The server list on the server build (suite top_server, all 41 tests of `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench took more than 30 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the RTL before the protected accumulator stash, where all 41 tests passed.
+The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench took more than 30 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the RTL before the protected accumulator stash, where all 41 tests passed.
 
-The table gives the compile and run time of each top-level build of CI as measured so far. The figures were taken one build at a time with two compile jobs and two simulations, on a machine shared with other builds (load average about 30 on eight cores), so the wall times are several times what an idle machine gives, and the CPU time is the better guide. The whole of `.ci/run` has not been timed on a clean clone since these changes. The last complete CI run before them took 3,410 s on eight cores. For comparison, the server testbench took more than 30 minutes to compile, and its csr_reset_values test alone ran 231 s.
+The table gives the compile and run time of each top-level build in one run of `.ci/run` on a clean clone with an empty HOME, on eight cores, where the six targets ran side by side (for the first few minutes beside two other simulations). The whole run took 2,612 s of wall time and 16,941 s of CPU time (user and system, `/usr/bin/time -v`), so two cores need at least 8,470 s. Eleven checks of that run failed, and the tree was then changed: eight upset tests named stash registers that the library FIFO renamed, one upset test did not accept the writeback parity failure that the specification gives, the walker proof hit its time limit while it shared the cores, and coverage failed with those tests. The fixes were checked on their own (the upset tests of `dv/tests/fault_small.list`, 22 of 22, and `make formal`), and the whole run was not repeated.
 
-| CI build | suite | compile | run | measured by |
+| CI build | suite | compile | whole suite | measured by |
 |---|---|---|---|---|
-| small, fault-injection testbench with coverage | top_small | not yet measured | not yet measured | `dv/cov/run.sh -t -j 2` |
-| wide | top_wide | 4,158 s wall, 1,393 s CPU | 41 of 41 pass in 103 s wall, 142 s CPU | `ABX_JOBS=2 dv/run_tests.sh -p 2 -l dv/tests/server.list wide` |
-| edge | top_edge | not yet measured | not yet measured | `ABX_JOBS=2 dv/run_tests.sh -p 2 edge` |
+| small, fault-injection testbench with coverage | top_small | 1,434 s wall, 1,106 s CPU | 1,718 s wall, 1,800 s CPU | `.ci/run` |
+| wide | top_wide | 1,260 s wall, 960 s CPU | 1,430 s wall, 1,193 s CPU, 46 of 46 pass | `.ci/run` |
+| edge | top_edge | 1,218 s wall, 892 s CPU | 1,923 s wall, 2,185 s CPU, 77 pass and 2 known failures | `.ci/run` |
 
 | target | what it runs | in CI |
 |---|---|---|
