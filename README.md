@@ -106,8 +106,8 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
 | Synthesis, server build, ASAP7, on the tree before MXFP4 at full rate and the timing changes to rdma, the accumulator lane and the feeder (their figures alone after the changes are in `doc/known_issues.rst`) | 7,664,728 cells, 1,147,436 flops, 1,585 RAM macros, 1,654,691 um2 in 71 minutes of Yosys (summed over the parts); every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: cmpl, csr, ras, ring, seq and wdma meet, rdma misses by 294.4 ps from its abort input only (+51.8 ps register to register), and the accumulator lane alone misses by 208.6 ps. Table below. | `make synth BUILD=server`, `make sta BUILD=server UNITS=...` |
 | Synthesis, edge build, ASAP7, on the same earlier tree | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
-| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.3 % (932 of 939 points), branches 98.6 % (1,773 of 1,798), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` |
-| Mutants (deliberate test bugs) | 30 of 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI | `make mutants` |
+| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (958 of 964 points), branches 98.8 % (1,830 of 1,852), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the `.ci/run` of the CI table) |
+| Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in the `.ci/run` of the CI table. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds proved without a depth limit on two queues and two contexts (abc pdr), its whole-walk bound checked in Verilator only. Table below. | `make formal` |
 | Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 108 rows on the fault-injection testbench with coverage; top_rate_int8 and top_rate_e4m3 are known failures. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, 77 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the server list (then 41 tests) last ran whole on it on the RTL before the protected accumulator stash, where all passed, and 29 of the 30 tests of the server long list passed on the same RTL; top_port_limits (about 2.5 million cycles) has no verdict there. Neither list has run on the server build with MXFP4 at full rate. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
