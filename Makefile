@@ -49,7 +49,8 @@ perf:
 
 # Line, branch and cover-point coverage of the RTL on the small build.
 # COVERAGE_ARGS="-u DIR" reads the top-level tests that suite top_small of make
-# test ran into DIR instead of running them again.
+# test ran into DIR instead of running them again, and "-U DIR" reads the unit
+# testbenches that the unit suites of make test ran into DIR with ABX_COV_BUILD.
 .PHONY: coverage
 coverage:
 	@dv/cov/run.sh -j $(or $(COVERAGE_JOBS),2) $(COVERAGE_ARGS) $(BUILD_DIR)/coverage

@@ -5,7 +5,7 @@ set -u
 
 usage() {
   cat <<'USAGE'
-usage: dv/cov/run.sh [-j N] [-n] [-r] [-t] [-u DIR [-w FILE]] [OUT_DIR]
+usage: dv/cov/run.sh [-j N] [-n] [-r] [-t] [-u DIR [-w FILE]] [-U DIR] [OUT_DIR]
 
   -j N     simulations and compile jobs at a time (default 2)
   -n       reuse the top-level testbench already built in OUT_DIR/top
@@ -13,10 +13,15 @@ usage: dv/cov/run.sh [-j N] [-n] [-r] [-t] [-u DIR [-w FILE]] [OUT_DIR]
   -t       run only the top-level tests into OUT_DIR and print their results
   -u DIR   take the top-level tests' data from DIR, a folder that -t filled
   -w FILE  with -u, wait for FILE before reading DIR (at most ABX_COV_WAIT s)
+  -U DIR   take the unit testbenches' data from DIR, the folder of make test,
+           where each unit's suite ran with ABX_COV_BUILD and left UNIT.log,
+           UNIT.rc and UNIT/coverage; waits for each UNIT.rc (at most
+           ABX_COV_WAIT s)
 
 The top-level tests are the small list and the upset tests with 50 campaign
 upsets, on one fault-injection testbench with the cover properties and coverage
 instrumentation, so that make test and make coverage share one build and run.
+The unit testbenches are shared the same way with -U.
 USAGE
 }
 
@@ -26,15 +31,17 @@ jobs=2
 report_only=0
 top_only=0
 top_dir=""
+unit_dir=""
 wait_file=""
 reuse=()
-while getopts "j:nrtu:w:h" opt; do
+while getopts "j:nrtu:U:w:h" opt; do
   case $opt in
     j) jobs=$OPTARG ;;
     n) reuse=(-r) ;;
     r) report_only=1 ;;
     t) top_only=1 ;;
     u) top_dir=$OPTARG ;;
+    U) unit_dir=$OPTARG ;;
     w) wait_file=$OPTARG ;;
     h) usage; exit 0 ;;
     *) usage; exit 2 ;;
@@ -87,20 +94,18 @@ if [ $report_only -eq 0 ]; then
       grep -v ' PASS ' | sed 's/^/  /'
     [ $status -eq 0 ] || failures+=("top-level tests failed, see $out/top.log")
   fi
-  export ABX_COV_DIR=$data ABX_JOBS=$jobs BUILDS=small CONFIGS=small
-  export ABX_VFLAGS="${ABX_VFLAGS:-} --coverage-line --coverage-user"
-
-  # Run the unit testbenches one at a time, each compiling with its own jobs. Their
-  # runs are short, so unoptimized C++ saves more build time than it costs.
-  export ABX_VFLAGS="$ABX_VFLAGS -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
-  export ABX_UNIT_CFLAGS=-O0
-  for unit in "${units[@]}"; do
-    echo "coverage: unit $unit"
-    dv/unit/$unit/run.sh "$out/unit/$unit" > "$out/unit_$unit.log" 2>&1
-    status=$?
-    tail -n 1 "$out/unit_$unit.log" | sed 's/^/  /'
-    [ $status -eq 0 ] || failures+=("unit $unit failed, see $out/unit_$unit.log")
-  done
+  # Run the unit testbenches one at a time, each compiling with its own jobs, on the
+  # small build instrumented and without C++ optimization
+  if [ -z "$unit_dir" ]; then
+    for unit in "${units[@]}"; do
+      echo "coverage: unit $unit"
+      ABX_COV_DIR=$data ABX_COV_BUILD=small ABX_JOBS=$jobs BUILDS=small CONFIGS=small \
+        dv/unit/$unit/run.sh "$out/unit/$unit" > "$out/unit_$unit.log" 2>&1
+      status=$?
+      tail -n 1 "$out/unit_$unit.log" | sed 's/^/  /'
+      [ $status -eq 0 ] || failures+=("unit $unit failed, see $out/unit_$unit.log")
+    done
+  fi
   echo "coverage: simulations took $((SECONDS - start)) s"
 fi
 
@@ -132,6 +137,37 @@ if [ -n "$top_dir" ]; then
 fi
 top_data=$top/data
 
+# Take the unit testbenches' data from the suites of make test, once they end. A unit
+# that failed there fails coverage too, so that the instrumented run hides no failure.
+unit_data=()
+if [ -n "$unit_dir" ]; then
+  unit_dir=$(cd "$unit_dir" 2> /dev/null && pwd) || {
+    echo "coverage: FAIL no unit test folder"
+    exit 1
+  }
+  echo "coverage: unit testbenches from $unit_dir"
+  waited=0
+  for unit in "${units[@]}"; do
+    while [ ! -e "$unit_dir/$unit.rc" ] && [ "$waited" -lt "${ABX_COV_WAIT:-7200}" ]; do
+      sleep 10
+      waited=$((waited + 10))
+    done
+    if [ ! -e "$unit_dir/$unit.rc" ]; then
+      failures+=("unit $unit did not end within $waited s")
+      continue
+    fi
+    result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$unit_dir/$unit.log" 2> /dev/null | tail -n 1)
+    echo "  $unit: ${result:-no result line}"
+    if [ "$(cat "$unit_dir/$unit.rc")" != 0 ] || [[ $result != *", 0 failed" ]]; then
+      failures+=("unit $unit failed or gave no result, see $unit_dir/$unit.log")
+    fi
+    unit_data+=("$unit_dir/$unit/coverage")
+  done
+  echo "coverage: waited $waited s for the unit testbenches"
+else
+  unit_data=("$data")
+fi
+
 # Expect data from every top-level test that ran, except known failures that stopped
 while read -r log; do
   tag=$(basename "$log" .log)
@@ -145,13 +181,25 @@ while read -r log; do
   fi
 done < <(ls "$top"/logs/*.log 2> /dev/null)
 [ -n "$(ls "$top"/logs/*.log 2> /dev/null)" ] || failures+=("no top-level test ran")
+data_files=()
 for unit in "${units[@]}"; do
-  ls "$data/${unit}_"*.dat > /dev/null 2>&1 || failures+=("no coverage data from unit $unit")
+  found=0
+  for folder in "${unit_data[@]}"; do
+    for file in "$folder/${unit}_"*.dat; do
+      [ -s "$file" ] || continue
+      data_files+=("$file")
+      found=1
+    done
+  done
+  [ $found -eq 1 ] || failures+=("no coverage data from unit $unit")
+done
+for file in "$top_data"/*.dat; do
+  [ -s "$file" ] && data_files+=("$file")
 done
 
 # Merge the data and annotate the sources
-echo "coverage: merging $(ls "$data" "$top_data" | grep -c '\.dat$') data files"
-if ! verilator_coverage --write "$out/merged.dat" "$data"/*.dat "$top_data"/*.dat > "$out/merge.log" 2>&1; then
+echo "coverage: merging ${#data_files[@]} data files"
+if ! verilator_coverage --write "$out/merged.dat" "${data_files[@]}" > "$out/merge.log" 2>&1; then
   cat "$out/merge.log"
   echo "coverage: FAIL merge failed"
   exit 1

@@ -28,7 +28,10 @@ print its last line, counts as one more failure.
 
 ABX_VFLAGS adds Verilator arguments to every build, ABX_UNIT_PLUSARGS adds
 plusargs to every run, and ABX_COV_DIR names a folder for the coverage data of
-each run. SEED sets the seed (default 1).
+each run. ABX_COV_BUILD names one build that is instrumented for line and
+cover-point coverage and compiled without C++ optimization, and whose runs leave
+their data in ABX_COV_DIR or else OUT/coverage, so that make coverage can read
+the data of a make test run. SEED sets the seed (default 1).
 USAGE
 }
 
@@ -78,8 +81,19 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root" || exit 1
+cov_build=${ABX_COV_BUILD:-}
 passed=0
 failed=0
+
+# Set cpu to the CPU seconds, user and system, of the finished children of this
+# shell. The times builtin runs here and not in a subshell, which would report none.
+children_cpu() {
+  times > "$out/.times"
+  cpu=$(awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d", total }' "$out/.times")
+}
 
 # Split the arguments into testbenches at each --
 tops=()
@@ -135,6 +149,18 @@ count_known() {
 
 # Build one testbench for one build, then run each of its runs
 for build in $builds; do
+  # Instrument the coverage build, and compile it without optimization because the
+  # unit runs are short, so that one build serves make test and make coverage
+  build_flags=()
+  cov_dir=${ABX_COV_DIR:-}
+  if [ "$build" = "$cov_build" ]; then
+    build_flags=(--coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+      -MAKEFLAGS OPT_GLOBAL=-O0)
+    cov_dir=${ABX_COV_DIR:-$out/coverage}
+    mkdir -p "$cov_dir"
+  fi
+  build_cflags=$cflags
+  [ "$build" = "$cov_build" ] && build_cflags=-O0
   case $build in
     server | none) define=() ;;
     edge) define=(+define+ABX_BUILD_EDGE) ;;
@@ -168,12 +194,16 @@ for build in $builds; do
       makeflags=(-MAKEFLAGS "-f $dir/unoptimized.mk")
     fi
 
-    echo "Building $label"
+    # Drop the data of an earlier run, so that a build that fails leaves none
+    [ -n "$cov_dir" ] && rm -f "$cov_dir/${unit}_${build}_${top}_"*.dat
+    echo "Building $label${build_flags:+ with coverage}"
     begin=$SECONDS
+    children_cpu
+    start_cpu=$cpu
     # shellcheck disable=SC2086
     if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
         -j "$jobs" --build-jobs "$jobs" $warnings "${define[@]}" "${common[@]}" \
-        ${cflags:+-CFLAGS "$cflags"} "${makeflags[@]}" ${ABX_VFLAGS:-} \
+        ${build_cflags:+-CFLAGS "$build_cflags"} "${makeflags[@]}" "${build_flags[@]}" ${ABX_VFLAGS:-} \
         --top-module "$top" -Mdir "$dir/obj" -o sim ${top_args[$index]} \
         > "$dir/build.log" 2>&1; then
       tail -n 30 "$dir/build.log"
@@ -181,20 +211,24 @@ for build in $builds; do
       failed=$((failed + 1))
       continue
     fi
-    echo "Built $label in $((SECONDS - begin)) s"
+    children_cpu
+    echo "Built $label in $((SECONDS - begin)) s, $((cpu - start_cpu)) s of CPU"
 
     regex=${end_regex:-"^DONE $top\$|^[0-9]+ passed, [0-9]+ failed\$"}
     for run in "${!runs[@]}"; do
       log=$dir/run$run.log
-      coverage=${ABX_COV_DIR:-}/${unit}_${build}_${top}_$run.dat
+      coverage=$cov_dir/${unit}_${build}_${top}_$run.dat
       run_limit=${build_limit[$build]:-$limit}
       echo "Running $label${runs[$run]:+ with ${runs[$run]}}, seed $seed"
       begin=$SECONDS
+      children_cpu
+      start_cpu=$cpu
       # shellcheck disable=SC2086
       timeout "$run_limit" "$dir/obj/sim" ${runs[$run]} ${ABX_UNIT_PLUSARGS:-} +verilator+seed+$seed \
-        +verilator+rand+reset+2 ${ABX_COV_DIR:+"+verilator+coverage+file+$coverage"} > "$log" 2>&1
+        +verilator+rand+reset+2 ${cov_dir:+"+verilator+coverage+file+$coverage"} > "$log" 2>&1
       status=$?
-      echo "Ran $label in $((SECONDS - begin)) s"
+      children_cpu
+      echo "Ran $label in $((SECONDS - begin)) s, $((cpu - start_cpu)) s of CPU"
       if [ "$build" = none ]; then
         grep -E '^(PASS|FAIL) ' "$log"
       else
