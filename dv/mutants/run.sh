@@ -136,11 +136,27 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
-# Run a test command in a copy, leaving its log and exit status
+# CPU seconds, user and system, of the finished children of a shell, from the
+# output of its times builtin
+cpu_seconds() {
+  awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d", total }' "$1"
+}
+
+# Run a test command in a copy, leaving its log, exit status and CPU seconds. The
+# command runs in a subshell of its own, so that its times hold only the test.
 run_test() {
   local dir=$1 command=$2
-  (cd "$dir" && timeout --kill-after=30 "$limit" bash -c "$command") > "$dir.log" 2>&1
+  (
+    cd "$dir" && timeout --kill-after=30 "$limit" bash -c "$command"
+    status=$?
+    times > "$dir.times"
+    exit $status
+  ) > "$dir.log" 2>&1
   echo $? > "$dir.status.part"
+  cpu_seconds "$dir.times" > "$dir.cpu"
   mv "$dir.status.part" "$dir.status"
 }
 
@@ -266,7 +282,8 @@ baseline_done() {
   dir=$outdir/base_${command_index[$command]}
   [ -f "$dir.status" ] || return 1
   baseline[$command]=$(verdict_of "$dir" "$command")
-  printf 'baseline %-10s %s (log %s.log)\n' "${baseline[$command]}" "$command" "$dir"
+  printf 'baseline %-10s %5s s of CPU %s (log %s.log)\n' "${baseline[$command]}" \
+    "$(cat "$dir.cpu" 2> /dev/null || echo 0)" "$command" "$dir"
 }
 
 # Leave a row's verdict in one step, because the main loop reads it as soon as it exists
@@ -304,11 +321,12 @@ declare -A reported=()
 # Print and count one finished row
 report() {
   local index=$1 id unit file line class fault old new command waiver dir verdict result
-  local seconds evidence note
+  local seconds cpu evidence note
   IFS=$'\t' read -r id unit file line class fault old new command waiver <<< "${rows[$index]}"
   dir=$outdir/$id
   verdict=$(cat "$dir.verdict" 2> /dev/null || echo "NO-VERDICT")
   seconds=$(cat "$dir.seconds" 2> /dev/null || echo 0)
+  cpu=$(cat "$dir.cpu" 2> /dev/null || echo 0)
   note=$(cat "$dir.note" 2> /dev/null)
   evidence=""
   case $verdict in
@@ -348,8 +366,8 @@ report() {
       failed=$((failed + 1)) ;;
   esac
   [ -n "$note" ] && evidence="$note${evidence:+, $evidence}"
-  printf '[%2d/%d] %s %-5s %-7s %-10s %-11s %4s s %s:%s %s\n' $((index + 1)) "$total" "$id" \
-    "$unit" "$class" "$fault" "$result" "$seconds" "$file" "$line" "$evidence"
+  printf '[%2d/%d] %s %-5s %-7s %-10s %-11s %4s s %4s s CPU %s:%s %s\n' $((index + 1)) "$total" \
+    "$id" "$unit" "$class" "$fault" "$result" "$seconds" "$cpu" "$file" "$line" "$evidence"
   reported[$index]=1
 }
 
@@ -362,7 +380,7 @@ while [ "$next_base" -lt "${#commands[@]}" ] || [ ${#started[@]} -lt "$total" ];
   launched=0
   if [ "$running" -lt "$parallel" ] && [ "$next_base" -lt "${#commands[@]}" ]; then
     dir=$outdir/base_$next_base
-    rm -f "$dir".{status,log}
+    rm -f "$dir".{status,log,times,cpu}
     copy_tree "$dir"
     run_test "$dir" "${commands[$next_base]}" &
     next_base=$((next_base + 1))
@@ -373,7 +391,7 @@ while [ "$next_base" -lt "${#commands[@]}" ] || [ ${#started[@]} -lt "$total" ];
       command=$(cut -f9 <<< "${rows[$index]}")
       baseline_done "$command" || continue
       id=$(cut -f1 <<< "${rows[$index]}")
-      rm -f "$outdir/$id".{verdict,seconds,note,log,status}
+      rm -f "$outdir/$id".{verdict,seconds,note,log,status,times,cpu}
       run_row "$index" "${baseline[$command]}" &
       started[$index]=1
       launched=1
