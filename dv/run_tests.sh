@@ -19,11 +19,13 @@ BUILD is small, wide, server or edge.
   -T SEC    wall-clock limit per test (default 900)
   -n        skip the build and reuse the folder's binary
 
-ABX_VFLAGS adds Verilator arguments to the build, ABX_JOBS sets its compile
-jobs (default every core), ABX_COV_DIR names a folder for each test's coverage
-data, ABX_HIER=1 builds the repeated cells as hierarchical blocks
-(dv/tb/abx_tb.vlt), ABX_SERVER_LOCK names a lock file that a server build
-holds, and ABX_BUILD_LOCK one that a small or edge build holds.
+ABX_VFLAGS adds Verilator arguments to the build (a -MAKEFLAGS pair in it goes
+to make), ABX_JOBS sets its compile jobs (default every core), ABX_OPT_FAST,
+ABX_OPT_SLOW and ABX_OPT_GLOBAL set the C++ optimization of the design, of the
+tests and run-once code, and of the Verilator runtime, ABX_COV_DIR names a
+folder for each test's coverage data, ABX_HIER=1 builds the repeated cells as
+hierarchical blocks (dv/tb/abx_tb.vlt), ABX_SERVER_LOCK names a lock file that
+a server build holds, and ABX_BUILD_LOCK one that a small or edge build holds.
 USAGE
 }
 
@@ -130,6 +132,81 @@ fail_all() {
   exit 1
 }
 
+# Move the files that hold only the tests' initial processes from the optimized
+# list of the generated makefile to the unoptimized one. The tests are about a
+# third of the C++ and more than half of its compile time at -O1, because each
+# test is a large coroutine, and they run for a small share of the simulation
+# time. Verilator's file groups are kept, and the tests get groups of their own.
+slow_test_code() {
+  local dir=$1 stem include count
+  local classes="$dir/Vabx_tb_top_classes.mk"
+  local moved=() groups=() kept=() fast
+  fast=$(sed -n '/^VM_CLASSES_FAST += /,/^$/ s/^  \([A-Za-z0-9_]*\) \\$/\1/p' "$classes")
+  for stem in $fast; do
+    if [[ $stem == *_vm_classes_[0-9]* ]]; then
+      # Take the test files out of a group
+      groups+=("$stem")
+      while read -r include; do
+        if is_test_file "$dir/$include"; then
+          moved+=("$include")
+        else
+          kept+=("$include")
+        fi
+      done < <(sed -n 's/^#include "\(.*\)"$/\1/p' "$dir/$stem.cpp")
+    elif is_test_file "$dir/$stem.cpp"; then
+      moved+=("$stem.cpp")
+      sed -i "/^  $stem \\\\\$/d" "$classes"
+    fi
+  done
+  # Share the other files among the optimized groups again, so that they stay even
+  if [ ${#groups[@]} -gt 0 ]; then
+    for stem in "${groups[@]}"; do echo "// Verilated -*- C++ -*-" > "$dir/$stem.cpp"; done
+    spread_files "$dir" "${groups[*]}" "${kept[@]}"
+  fi
+  echo "compiling ${#moved[@]} test files without optimization"
+  [ ${#moved[@]} -gt 0 ] || return 0
+  if [ ${#groups[@]} -eq 0 ]; then
+    for include in "${moved[@]}"; do
+      sed -i "/^VM_CLASSES_SLOW += \\\\\$/a\\  ${include%.cpp} \\\\" "$classes"
+    done
+    return 0
+  fi
+
+  # Give the test files as many groups of their own as there are jobs
+  rm -f "$dir"/Vabx_tb_top_tests_*.cpp
+  groups=()
+  for ((count = 0; count < jobs && count < ${#moved[@]}; count++)); do
+    groups+=("Vabx_tb_top_tests_$count")
+    echo "// Test processes" > "$dir/Vabx_tb_top_tests_$count.cpp"
+    sed -i "/^VM_CLASSES_SLOW += \\\\\$/a\\  Vabx_tb_top_tests_$count \\\\" "$classes"
+  done
+  spread_files "$dir" "${groups[*]}" "${moved[@]}"
+}
+
+# Append the included files to the group files, largest first to the least loaded
+spread_files() {
+  local dir=$1 groups=$2 include
+  shift 2
+  for include in "$@"; do
+    echo "$(stat -c %s "$dir/$include") $include"
+  done | sort -rn | awk -v groups="$groups" -v dir="$dir" '
+    BEGIN { count = split(groups, group, " ") }
+    {
+      best = 1
+      for (g = 2; g <= count; g++) if (load[g] < load[best]) best = g
+      load[best] += $1
+      print "#include \"" $2 "\"" >> (dir "/" group[best] ".cpp")
+    }'
+}
+
+# A generated file holds only tests when every function it defines is an initial
+# process of the testbench
+is_test_file() {
+  local defined
+  defined=$(grep -E '^[A-Za-z].*\) \{$' "$1")
+  [ -n "$defined" ] && ! grep -q -v '___eval_initial__TOP__[A-Za-z0-9_]*__Vtiming__' <<< "$defined"
+}
+
 if [ $skip_build -eq 0 ]; then
   # Convert the register header into a package
   if [ ! -f "$header" ]; then
@@ -167,9 +244,20 @@ if [ $skip_build -eq 0 ]; then
   # optimize only the code that runs every cycle. X values are left to the
   # +verilator+rand+reset plusarg so that tests can start from random state.
   speed_flags="--output-split ${ABX_SPLIT:-5000} --output-split-cfuncs ${ABX_SPLIT_FUNCS:-1000}"
-  speed_flags+=" -MAKEFLAGS OPT_FAST=${ABX_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=${ABX_OPT_SLOW:--O0}"
-  speed_flags+=" -MAKEFLAGS OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}"
   speed_flags+=" --x-assign unique --x-initial unique"
+  make_vars=("OPT_FAST=${ABX_OPT_FAST:--O1}" "OPT_SLOW=${ABX_OPT_SLOW:--O0}"
+    "OPT_GLOBAL=${ABX_OPT_GLOBAL:--O2}")
+  # Hand the -MAKEFLAGS of ABX_VFLAGS to make, which this script runs itself
+  vflags=()
+  read -r -a words <<< "${ABX_VFLAGS:-}"
+  for ((i = 0; i < ${#words[@]}; i++)); do
+    if [ "${words[$i]}" = -MAKEFLAGS ] && [ $((i + 1)) -lt ${#words[@]} ]; then
+      i=$((i + 1))
+      make_vars+=("${words[$i]}")
+    else
+      vflags+=("${words[$i]}")
+    fi
+  done
   # Verilate the repeated cells as hierarchical blocks (dv/tb/abx_tb.vlt) only when
   # ABX_HIER=1 asks for it, because its parallel make can enter a block's folder
   # before the block's makefile exists ("No targets"). The fault-injection build
@@ -180,25 +268,43 @@ if [ $skip_build -eq 0 ]; then
   # Build the server testbench under a lock when asked, because two of its builds
   # side by side can exhaust a shared machine's memory. The small and edge builds can
   # take turns under a lock of their own.
-  lock=()
-  [ "$build" = server ] && [ -n "${ABX_SERVER_LOCK:-}" ] && lock=(flock "$ABX_SERVER_LOCK")
-  [ "$build" != server ] && [ -n "${ABX_BUILD_LOCK:-}" ] && lock=(flock "$ABX_BUILD_LOCK")
+  lock_file=""
+  [ "$build" = server ] && lock_file=${ABX_SERVER_LOCK:-}
+  [ "$build" != server ] && lock_file=${ABX_BUILD_LOCK:-}
+  if [ -n "$lock_file" ]; then
+    exec {lock_fd}> "$lock_file"
+    flock "$lock_fd"
+  fi
   echo "building $build testbench from $filelist into $outdir"
   start=$(date +%s)
-  # The testbench is behavioural code outside the RTL lint rules, so its lint and
-  # style warnings are off here; the lint target covers the RTL.
-  # shellcheck disable=SC2086
-  if ! "${lock[@]}" verilator --binary --timing --assert -j "$jobs" --build-jobs "$jobs" \
-      $speed_flags ${ABX_VFLAGS:-} \
-      -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-      --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
-      -CFLAGS "-I$root/dv/model" \
-      +incdir+dv/tb "${defines[@]}" "${model_define[@]}" "${extra_args[@]}" \
-      "${hier_args[@]}" "$outdir/gen/abx_tb_regs_pkg.sv" -f "$filelist" \
-      dv/tb/abx_tb_cfg_pkg.sv "${model_sources[@]}" dv/tb/abx_tb_pkg.sv \
-      dv/tb/abx_axil_if.sv dv/tb/abx_tb_irq_if.sv dv/tb/abx_axi_mem.sv dv/tb/abx_tb_axi_mgr.sv \
-      dv/tb/abx_tb_top.sv > "$outdir/build.log" 2>&1; then
-    grep -m 10 -E '%Error' "$outdir/build.log"
+  # Verilate, then compile the model. The testbench is behavioural code outside
+  # the RTL lint rules, so its lint and style warnings are off here; the lint
+  # target covers the RTL.
+  mode=(--cc --exe --main --timing)
+  make_flags=()
+  if [ ${#hier_args[@]} -gt 0 ]; then
+    mode=(--binary --timing)
+    for var in "${make_vars[@]}"; do make_flags+=(-MAKEFLAGS "$var"); done
+  fi
+  status=0
+  verilator "${mode[@]}" --assert -j "$jobs" --build-jobs "$jobs" \
+    $speed_flags "${vflags[@]}" "${make_flags[@]}" \
+    -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+    --top-module abx_tb_top -Mdir "$outdir/obj" -o abx_tb \
+    -CFLAGS "-I$root/dv/model" \
+    +incdir+dv/tb "${defines[@]}" "${model_define[@]}" "${extra_args[@]}" \
+    "${hier_args[@]}" "$outdir/gen/abx_tb_regs_pkg.sv" -f "$filelist" \
+    dv/tb/abx_tb_cfg_pkg.sv "${model_sources[@]}" dv/tb/abx_tb_pkg.sv \
+    dv/tb/abx_axil_if.sv dv/tb/abx_tb_irq_if.sv dv/tb/abx_axi_mem.sv dv/tb/abx_tb_axi_mgr.sv \
+    dv/tb/abx_tb_top.sv > "$outdir/build.log" 2>&1 || status=1
+  if [ $status -eq 0 ] && [ ${#hier_args[@]} -eq 0 ]; then
+    slow_test_code "$outdir/obj" >> "$outdir/build.log" 2>&1 &&
+      make -C "$outdir/obj" -f Vabx_tb_top.mk -j "$jobs" "${make_vars[@]}" \
+        >> "$outdir/build.log" 2>&1 || status=1
+  fi
+  [ -n "$lock_file" ] && exec {lock_fd}>&-
+  if [ $status -ne 0 ]; then
+    grep -m 10 -E '%Error|error:' "$outdir/build.log"
     fail_all "testbench build failed, see $outdir/build.log"
   fi
   # Count the CPU time of the build, which is nearly all that this shell has waited for
