@@ -133,10 +133,11 @@ fail_all() {
 }
 
 # Move the files that hold only the tests' initial processes from the optimized
-# list of the generated makefile to the unoptimized one. The tests are about a
-# third of the C++ and more than half of its compile time at -O1, because each
-# test is a large coroutine, and they run for a small share of the simulation
-# time. Verilator's file groups are kept, and the tests get groups of their own.
+# list of the generated makefile to the unoptimized one. In the wide build they
+# are about a quarter of the C++ but took more than half of its compile time at
+# -O1, because each test is one large coroutine, and they run for a small share
+# of the simulation time. Verilator's file groups are kept, and the tests get
+# groups of their own.
 slow_test_code() {
   local dir=$1 stem include count
   local classes="$dir/Vabx_tb_top_classes.mk"
@@ -298,7 +299,7 @@ if [ $skip_build -eq 0 ]; then
     dv/tb/abx_axil_if.sv dv/tb/abx_tb_irq_if.sv dv/tb/abx_axi_mem.sv dv/tb/abx_tb_axi_mgr.sv \
     dv/tb/abx_tb_top.sv > "$outdir/build.log" 2>&1 || status=1
   if [ $status -eq 0 ] && [ ${#hier_args[@]} -eq 0 ]; then
-    slow_test_code "$outdir/obj" >> "$outdir/build.log" 2>&1 &&
+    slow_test_code "$outdir/obj" 2>> "$outdir/build.log" &&
       make -C "$outdir/obj" -f Vabx_tb_top.mk -j "$jobs" "${make_vars[@]}" \
         >> "$outdir/build.log" 2>&1 || status=1
   fi
