@@ -138,8 +138,10 @@ sta:
 	@python3 syn/report.py $(SYN_OUT) $(STA_MODELS) $(STA_BLOCKS)
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
-# concurrent assertions. Run with -j 3 to take the tasks in parallel.
-FV_TASKS := abx_fv_cmpl_queue.prove abx_fv_ras.prove abx_fv_walk.prove
+# concurrent assertions. Run with -j 2 or more to take the tasks in parallel.
+# The walker's age task assumes what its prove task proves, so both must pass.
+FV_TASKS := abx_fv_walk.prove abx_fv_cmpl.prove abx_fv_cmpl_queue.prove abx_fv_ras.prove \
+            abx_fv_walk.age
 FV_SIMS  := abx_fv_cmpl_queue abx_fv_cmpl abx_fv_ras abx_fv_walk
 FV_OUT   := $(BUILD_DIR)/formal
 

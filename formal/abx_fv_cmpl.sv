@@ -598,6 +598,7 @@ module abx_fv_cmpl
   logic [NQ-1:0] inv_tags;
   logic [NQ-1:0] inv_nn;
   logic [NQ-1:0] inv_log;
+  logic [NQ-1:0] inv_cfg;
 
   for (genvar q = 0; q < NQ; q++) begin : g_inv
     logic [2:0] st;
@@ -968,6 +969,29 @@ module abx_fv_cmpl
       end
     end
 
+    // The engine's copy of the configuration, and no traffic before it is settled
+    always_comb begin
+      logic [63:0] ring_next;
+      ring_next = used_addr_r[q] + 64'h8_0004;
+      inv_cfg[q] = 1'b1;
+      if (settle_r != '0) begin
+        inv_cfg[q] = u_dut.used_addr_r[q] == used_addr_r[q] &&
+            u_dut.size_log2_r[q] == size_log2_r[q];
+      end
+      if (settle_r >= 2'd2) begin
+        inv_cfg[q] = inv_cfg[q] && u_dut.cfg_r[q].flags_addr == used_addr_r[q] &&
+            u_dut.cfg_r[q].idx_addr == used_addr_r[q] + 64'd2 &&
+            u_dut.cfg_r[q].ring_addr == used_addr_r[q] + 64'd4 &&
+            u_dut.cfg_r[q].ring_high_next == ring_next[63:19] &&
+            u_dut.cfg_r[q].size_mask == 16'(qsize[q] - 17'd1);
+      end
+      if (!settled) begin
+        inv_cfg[q] = inv_cfg[q] && acc_r[q] == '0 && gone_r[q] == '0 && uidx_r[q] == '0 &&
+            !nn_acc_r[q] && !nn_wr_r[q] && !nn_v_r && !cw_valid && ctx_held_r == '0 &&
+            tag_busy_r == '0 && st == S_IDLE;
+      end
+    end
+
     assign log_room[q] = !u_dut.g_queue[q].u_queue.err_push ||
         u_dut.g_queue[q].u_queue.err_fifo_ready;
 
@@ -1003,34 +1027,6 @@ module abx_fv_cmpl
     cw_prev_r <= cw;
   end
 
-  // Every check at once, for an engine that wants one property
-  logic          chk_global;
-  logic [NQ-1:0] chk_queue;
-
-  always_comb begin
-    chk_global = (!cw_hold_r || (cw_valid && cw == cw_prev_r)) && (!acc_fire || accept_ready) &&
-        (!fin_fire || final_one) && (!cw_valid || ok_target);
-    for (int q = 0; q < NQ; q++) begin
-      chk_queue[q] = (!elem_issue[q] || (ok_elem_order && ok_elem_slot && ok_elem_final)) &&
-          (!status_issue[q] || ok_status) && (!idx_issue[q] || (ok_idx_cover && !idx_out_r[q])) &&
-          done_valid[q] == idx_ack[q] && (!done_valid[q] || done_count[q] == idx_n_r[q]) &&
-          used_idx[q] == uidx_r[q] &&
-          (!notret_q[q] || (unret[q] != '0 && qerr.head == gone_r[q] && notret_ok_r[q] &&
-                            rec_fin_r[q][REC_W'(gone_r[q])])) &&
-          (!q_idle[q] || idle_clean[q]) && (!flags_issue[q] || ok_flags) &&
-          nn_done[q] == flags_ack[q] && (!nn_take_q[q] || (!nn_acc_r[q] && !nn_wr_r[q])) &&
-          inv_count[q] && inv_records[q] && inv_ctx[q] && inv_state[q] && inv_batch[q] &&
-          inv_writes[q] && inv_tags[q] && inv_nn[q] && inv_log[q];
-    end
-  end
-
-`ifdef ABX_FV_JOINT
-  always_comb begin
-    if (!init_r && i_rst_n) begin
-      a_all : assert (chk_global && chk_queue == '1);
-    end
-  end
-`else
   always_comb begin
     if (!init_r && i_rst_n) begin
       a_cw_hold : assert (!cw_hold_r || (cw_valid && cw == cw_prev_r));
@@ -1071,6 +1067,7 @@ module abx_fv_cmpl
         i_tags : assert (inv_tags[q]);
         i_nn : assert (inv_nn[q]);
         i_log : assert (inv_log[q]);
+        i_cfg : assert (inv_cfg[q]);
         c_split : cover (split_issue[q]);
         c_batch : cover (done_valid[q] && done_count[q] == 3'(DEPTH));
         c_not_returned : cover (notret_q[q]);
@@ -1078,7 +1075,6 @@ module abx_fv_cmpl
       end
     end
   end
-`endif
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -1143,6 +1139,8 @@ module abx_fv_cmpl
     assert property (inv_nn[q]);
     i_log :
     assert property (inv_log[q]);
+    i_cfg :
+    assert property (inv_cfg[q]);
     c_split :
     cover property (split_issue[q]);
     c_batch :

@@ -1,14 +1,16 @@
 // Chain walker progress harness
 
-// The prove task proves every bound of this harness without a depth limit on the
-// formal build (two queues, two contexts), except the whole-walk bound, which the
-// age task did not close in 10 minutes and the random Verilator run checks. With
-// STALL_MAX = 1 and RSP_MAX = 3, a read waits at most 5 cycles for its grant
-// (GRANT_MAX is 12), a walk grants at most 22 reads 19 cycles apart, one row count
-// takes at most 170 cycles and lets at most one other job go first, a failure is
-// reported within 4 cycles and a hold lasts at most 3. The same assertions, with
-// the invariants as their own assertions, run as concurrent SVA in Verilator on
-// the small build.
+// Every bound of this harness is proved without a depth limit on the formal build
+// (two queues, two contexts). With STALL_MAX = 1 and RSP_MAX = 3, a read waits at
+// most 5 cycles for its grant (GRANT_MAX is 12), a walk grants at most 22 reads 19
+// cycles apart, one row count takes at most 170 cycles and lets at most one other
+// job go first, a failure is reported within 4 cycles and a hold lasts at most 3.
+// The prove task proves these phase bounds. The age task assumes them and proves
+// that they add up to a whole walk of at most 843 cycles (AGE_ALL, within WALK_MAX
+// = 938): 22 reads of at most 14 cycles and one more wait (322), two row counts
+// of other jobs and its own (515), then the failure report. The same assertions,
+// with the invariants as their own assertions, run as concurrent SVA in Verilator
+// on the small build.
 
 module abx_fv_walk
   import abx_cfg_pkg::*;
@@ -50,13 +52,26 @@ module abx_fv_walk
   // Queue configuration, taken in reset: 16-byte aligned tables
   q_cfg_t [NQ-1:0] q_cfg_r;
   logic [NQ-1:0][16:0] qsize;
+  logic [NQ-1:0][3:0] size_log2;
+
+  // Give a random run queues of at least eight entries, so that whole chains fit
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      size_log2[q] = ch.size_log2[q];
+`ifndef FORMAL
+      if (size_log2[q] < 4'd3) begin
+        size_log2[q] = size_log2[q] + 4'd3;
+      end
+`endif
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int q = 0; q < NQ; q++) begin
         q_cfg_r[q] <= '0;
         q_cfg_r[q].desc_addr <= {ch.desc_base[q], 4'h0};
-        q_cfg_r[q].size_log2 <= ch.size_log2[q];
+        q_cfg_r[q].size_log2 <= size_log2[q];
         q_cfg_r[q].enable <= 1'b1;
       end
     end
@@ -184,11 +199,20 @@ module abx_fv_walk
       !fault_r[ch.alloc_qid];
   assign alloc_ctx = ch.alloc_ctx;
   assign alloc_qid = ch.alloc_qid;
-  assign alloc_head = ch.alloc_head;
-  assign head_low = {1'b0, q_cfg_r[ch.alloc_qid].desc_addr[19:4]} + {1'b0, ch.alloc_head};
+  // A random run takes a head within the queue for 15 of 16 walks
+  always_comb begin
+    alloc_head = ch.alloc_head;
+`ifndef FORMAL
+    if (ch.alloc_head[15:12] != '0) begin
+      alloc_head = ch.alloc_head & 16'(qsize[ch.alloc_qid] - 17'd1);
+    end
+`endif
+  end
+
+  assign head_low = {1'b0, q_cfg_r[ch.alloc_qid].desc_addr[19:4]} + {1'b0, alloc_head};
   assign alloc_head_addr = {q_cfg_r[ch.alloc_qid].desc_addr[63:20] + 44'(head_low[16]),
                             head_low[15:0], q_cfg_r[ch.alloc_qid].desc_addr[3:0]};
-  assign alloc_head_bad = {1'b0, ch.alloc_head} >= qsize[ch.alloc_qid];
+  assign alloc_head_bad = {1'b0, alloc_head} >= qsize[ch.alloc_qid];
 
   // Ring read port: the contexts and the poller, round robin, as in abx_ring
   logic [REQS-1:0]         rd_grant;
@@ -267,7 +291,8 @@ module abx_fv_walk
           desc.len = 32'd64;
           desc.addr[5:0] = '0;
         end
-        if (ch.rsp_shape == 2'd3 || ch.rsp_data[127]) begin
+        if (ch.rsp_shape == 3'd3 || ch.rsp_data[127] ||
+            (kind == 2'd0 && !u_walk.indirect_r[rsp_ctx] && ch.rsp_shape != 3'd1)) begin
           desc.flags = desc.flags | DESC_F_NEXT;
         end
         if (kind != 2'd0) begin
@@ -518,6 +543,7 @@ module abx_fv_walk
   logic [NC-1:0] inv_port;
   logic [NC-1:0] inv_grant;
   logic [NC-1:0] inv_age;
+  logic [NC-1:0] inv_ctl;
 
   // Whole-walk budget from the tighter grant bound: the read phase, up to two
   // other row counts and its own, then the failure report
@@ -563,6 +589,11 @@ module abx_fv_walk
 
       walking = ctx_busy[c] && !abort_r[c];
       reading = walking && u_walk.state_r[c] == 3'd1;
+
+      // A read is requested or outstanding only while the context reads
+      inv_ctl[c] = u_walk.busy_r[c] == (u_walk.state_r[c] != 3'd0) &&
+          !(u_walk.rd_req_r[c] && u_walk.rd_out_r[c]) &&
+          (!(u_walk.rd_req_r[c] || u_walk.rd_out_r[c]) || u_walk.state_r[c] == 3'd1);
 
       // Chain position within its limit, and a job that reaches the row counter has rows
       inv_pos[c] = u_walk.limit_r[c] <= 4'(MAX_CHAIN);
@@ -667,24 +698,41 @@ module abx_fv_walk
     end
   end
 
+`ifdef ABX_FV_WALK_AGE
+  // Assume the phase bounds and their invariants, which the prove task proves
+  // without this assumption, so the age task only has to add them up
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      m_phase : assume (ok_rows && inv_rows && inv_pos == '1 && ok_grant == '1 &&
+                        inv_grant == '1 && ok_read == '1 && inv_read == '1 &&
+                        inv_port == '1 && ok_reads == '1 && inv_reads == '1 && inv_ctl == '1 &&
+                        ok_passed == '1 && ok_fail == '1 && ok_hold == '1);
+    end
+  end
+
+  for (genvar c = 0; c < NC; c++) begin : g_check
+    always_comb begin
+      if (!init_r && i_rst_n) begin
+        a_walk : assert (ok_walk[c] && inv_age[c]);
+        c_old_fail : cover (ctx_failed[c] && 32'(age_r[c]) > 30);
+      end
+    end
+  end
+`else
   for (genvar c = 0; c < NC; c++) begin : g_check
     always_comb begin
       if (!init_r && i_rst_n) begin
         a_grant : assert (ok_grant[c] && inv_grant[c]);
         a_read : assert (ok_read[c] && inv_read[c] && inv_port == '1 && inv_grant == '1);
-        a_reads : assert (ok_reads[c] && inv_reads[c] && inv_pos[c]);
+        a_reads : assert (ok_reads[c] && inv_reads[c] && inv_pos[c] && inv_ctl[c]);
         a_rows_fair : assert (ok_passed[c]);
         a_fail_report : assert (ok_fail[c]);
         a_hold : assert (ok_hold[c]);
-`ifdef ABX_FV_WALK_AGE
-        a_walk : assert (ok_walk[c] && inv_age[c] && inv_read == '1 && inv_port == '1 &&
-                         inv_grant == '1 && inv_reads == '1 && inv_pos == '1 &&
-                         inv_rows && ok_rows && ok_passed == '1);
-`endif
         c_ready : cover (ctx_ready[c] && age_r[c] != '0);
       end
     end
   end
+`endif
 `else
   default clocking @(posedge i_clk);
   endclocking
@@ -714,6 +762,8 @@ module abx_fv_walk
     assert property (inv_pos[c]);
     i_reads :
     assert property (inv_reads[c]);
+    i_ctl :
+    assert property (inv_ctl[c]);
     i_read :
     assert property (inv_read[c]);
     i_port :
