@@ -1,7 +1,8 @@
 # Completion ordering of the used-ring writer, small build, four queues
 # make formal runs the prove task. It closes unbounded by k-induction at depth 1,
-# strengthened by the harness's induction invariants, in about four minutes
-# alone. k-induction at depth 3 did not close in 20 minutes.
+# strengthened by the harness's induction invariants, in about four minutes of
+# solver time. Its limit is 40 minutes, because in CI it shares the cores with
+# every other target.
 [tasks]
 prove
 bmc
@@ -10,7 +11,7 @@ cover
 [options]
 prove: mode prove
 prove: depth 1
-prove: timeout 1800
+prove: timeout 2400
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover

@@ -423,6 +423,7 @@ module abx_fv_walk
   // Progress counters per context
   localparam int unsigned WAIT_W = 8;
   localparam int unsigned ROWS_W = 9;
+  localparam int unsigned ENDED_W = $clog2(NC + 2);
 
   logic [NC-1:0][AGE_W-1:0]  age_r;
   logic [NC-1:0][WAIT_W-1:0] grant_wait_r;
@@ -433,7 +434,7 @@ module abx_fv_walk
   logic [NC-1:0][2:0]        hold_wait_r;
   logic [ROWS_W-1:0]         rows_run_r;
   logic [NC-1:0][AGE_W-1:0]  rows_in_r;
-  logic [NC-1:0][2:0]        rows_ended_r;
+  logic [NC-1:0][ENDED_W-1:0] rows_ended_r;
   logic                      rows_start;
   logic [NC-1:0]             rows_waiting;
 
@@ -496,7 +497,8 @@ module abx_fv_walk
         // Cycles in the row phase, and row counts that ended meanwhile
         if (ctx_active[c] && u_walk.state_r[c] == 3'd2) begin
           rows_in_r[c] <= rows_in_r[c] + 1'b1;
-          rows_ended_r[c] <= rows_ended_r[c] + 3'(rows_busy && (u_rows.abort || rows_done_valid));
+          rows_ended_r[c] <= rows_ended_r[c] +
+              ENDED_W'(rows_busy && (u_rows.abort || rows_done_valid));
         end else begin
           rows_in_r[c] <= '0;
           rows_ended_r[c] <= '0;
