@@ -148,6 +148,8 @@ FV_OUT   := $(BUILD_DIR)/formal
 formal: $(addprefix fv-,$(FV_TASKS)) $(addprefix fvsim-,$(FV_SIMS))
 	@echo "formal: every proof passed and every harness ran clean"
 
+fv-abx_fv_walk.age: fv-abx_fv_walk.prove
+
 fv-%:
 	@mkdir -p $(FV_OUT)
 	@echo "formal: $(basename $*) $(subst .,,$(suffix $*))"

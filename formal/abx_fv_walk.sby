@@ -1,15 +1,16 @@
 # Chain walker bounded progress
-# Both proofs run on the formal build (two queues, two contexts), the smallest
-# size at which two contexts of two queues contend for the read port, the row
-# counter and the failure report, and neither has a depth limit. The prove task
-# proves the phase bounds and their invariants by PDR. The age task proves the
-# whole-walk bound by k-induction at depth 2, assuming the phase bounds and
-# invariants that the prove task proves, so a pass of age counts only together
-# with a pass of prove. The age_cover task reaches a failed walk older than 30
-# cycles under the same assumptions. The bmc task checks the small build (four queues, eight
-# contexts) to depth 16 from reset, and the cover task reaches a ready walk there.
-# The prove task closes in about three minutes alone. Its limit is 40 minutes,
-# because in CI it shares the cores with every other target.
+# The prove and age tasks run on the formal build (two queues, two contexts), the
+# smallest size at which two contexts of two queues contend for the read port,
+# the row counter and the failure report, and neither has a depth limit. The
+# prove task proves the phase bounds and their invariants by PDR. The age task
+# proves the whole-walk bound by k-induction at depth 2, assuming the phase
+# bounds and invariants that the prove task proves, so a pass of age counts only
+# together with a pass of prove. The age_cover task reaches a failed walk older
+# than 30 cycles under the same assumptions. The bmc task checks the small build
+# (four queues, eight contexts) to depth 16 from reset, and the cover task
+# reaches a ready walk there. make formal runs prove and age. The prove task
+# closes in about three minutes alone. Its limit is 40 minutes, because in CI it
+# shares the cores with every other target.
 [tasks]
 prove
 age: age_build
