@@ -199,6 +199,7 @@ module abx_fv_walk
       !fault_r[ch.alloc_qid];
   assign alloc_ctx = ch.alloc_ctx;
   assign alloc_qid = ch.alloc_qid;
+
   // A random run takes a head within the queue for 15 of 16 walks
   always_comb begin
     alloc_head = ch.alloc_head;
