@@ -257,10 +257,6 @@ Weaknesses found by review, probes and unit tests
        (``g_row[r].g_col[c].u_cell.*_r``), so a renamed flop makes it fail
        with "no tag register found" until the name is given with ``+TAG=``
        or ``+CELL=``.
-   * - Random run of the walker harness
-     - The Verilator run of the chain walker harness completes few walks
-       (101 ready against 43,851 failed in 200,000 cycles), so it exercises
-       the row-counter phases lightly, and the whole-walk bound rests on it.
 
 Features and sign-off steps not yet built
 -----------------------------------------
@@ -279,16 +275,12 @@ Features and sign-off steps not yet built
 - Coverage is measured on the small build only. The edge build's branches
   without FP are not counted, and CMD_INVALID detail 3 has no cover point
   because the small build accepts every format.
-- ``make formal`` proves the chain walker's phase bounds without a depth limit
-  only at two queues and two contexts. Its whole-walk bound is not proved at
-  any size. PDR did not close it in 10 minutes at two queues and two contexts,
-  and it is checked by the random Verilator run and to depth 47 from reset. At
-  the small build's four queues and eight contexts every walker bound rests on
-  the Verilator run.
-- The four-queue completion harness is run in Verilator only. No proof of it
-  closes: its induction step at depth 1 fails on the check of the write held in
-  the arbiter's output register, which no harness invariant covers, and PDR
-  proved none of its assertions in 5 minutes.
+- The chain walker's bounds are proved without a depth limit only on the
+  formal build (two queues, two contexts). At the small build's four queues
+  and eight contexts PDR did not prove the phase bounds in 40 minutes. There
+  the bounds rest on a check to depth 16 from reset (the ``bmc`` task of
+  ``formal/abx_fv_walk.sby``, outside CI) and on the random Verilator run of
+  ``make formal``.
 - ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
   synthesized netlist have not been run.
 - The server upset campaign (``make campaign``) has not run to its end (see

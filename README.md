@@ -108,7 +108,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Synthesis, edge build, ASAP7, on the same earlier tree | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (958 of 964 points), branches 98.8 % (1,830 of 1,852), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the `.ci/run` of the CI table) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in the `.ci/run` of the CI table. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
-| Formal | completion order per queue proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds proved without a depth limit on two queues and two contexts (abc pdr), its whole-walk bound checked in Verilator only. Table below. | `make formal` |
+| Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
 | Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 108 rows on the fault-injection testbench with coverage; top_rate_int8 and top_rate_e4m3 are known failures. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, 77 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the server list (then 41 tests) last ran whole on it on the RTL before the protected accumulator stash, where all passed, and 29 of the 30 tests of the server long list passed on the same RTL; top_port_limits (about 2.5 million cycles) has no verdict there. Neither list has run on the server build with MXFP4 at full rate. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
@@ -157,9 +157,21 @@ The edge build was synthesized and timed the same way, every unit on its own. Th
 
 Measured with `make synth BUILD=edge`. rdma fails only on paths from its abort and queue-kill inputs (`i_ctx_abort`, `i_q_kill`), which ras drives from a flop and from a decode of its queue state. The feeder's failing paths run from the voted control of a port's response FIFO, through the check of the head word, into the fill flags of the transpose buffer.
 
+### Formal proofs
+
+| harness, task | build | engine | depth | time in `make -j 2 formal` |
+|---|---|---|---|---|
+| `abx_fv_walk` prove (`a_grant`, `a_read`, `a_reads`, `a_rows_fair`, `a_rows_job`, `a_fail_report`, `a_hold`) | fv | abc pdr | unbounded | 254 s (83 s of CPU) |
+| `abx_fv_walk` age (`a_walk`) | fv | smtbmc yices | unbounded (k-induction, depth 2) | 10 s |
+| `abx_fv_cmpl` prove (completion order across four queues) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 650 s (220 s of CPU) |
+| `abx_fv_cmpl_queue` prove (completion order per queue) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 42 s |
+| `abx_fv_ras` prove (nothing lost or duplicated across a queue reset) | small | abc pdr | unbounded | 36 s |
+
+The times were measured with `make -j 2 formal` on a shared machine (651 s of wall time, 436 s of CPU). Each harness also runs in Verilator with the same properties as concurrent assertions.
+
 ### Chain walker bounds
 
-The walker harness is proved by PDR, with no depth limit, on the formal build (`ABX_BUILD_FV`, the small build with two queues and two contexts). That is the smallest size at which two contexts of two queues contend for the read port, the row counter and the failure report. The harness models a read port that stalls at most one cycle in a row and answers a read within three cycles of its issue. Each bound is asserted together with invariants on the explicit state of the walker, the row counter and the harness, which PDR needs to close it, and the invariants also run as their own assertions in Verilator.
+The walker harness is proved on the formal build (`ABX_BUILD_FV`, the small build with two queues and two contexts). That is the smallest size at which two contexts of two queues contend for the read port, the row counter and the failure report. The harness models a read port that stalls at most one cycle in a row and answers a read within three cycles of its issue. The `prove` task proves the phase bounds by PDR, each together with invariants on the explicit state of the walker, the row counter and the harness. The `age` task proves the whole-walk bound by k-induction at depth 2 and assumes the phase bounds and their invariants. That is sound because the `prove` task proves them on the same build without the assumption, so `make formal` runs `age` after `prove`.
 
 | bound | limit | result |
 |---|---|---|
@@ -170,6 +182,6 @@ The walker harness is proved by PDR, with no depth limit, on the formal build (`
 | one job in the row counter (`a_rows_job`) | 170 cycles | proved |
 | failure to its report (`a_fail_report`) | 4 cycles | proved |
 | hold after a descriptor-table read error (`a_hold`) | 3 cycles | proved |
-| whole walk (`a_walk`) | 938 cycles, from the limits above | not proved: the `age` task (PDR with phase invariants for it) stopped at its 10-minute limit, and a bounded check of it (abc bmc3, from reset, run by hand) found no failure to depth 47 |
+| whole walk (`a_walk`) | 843 cycles (938 stated): 22 reads of at most 14 cycles and one more wait (322), two row counts of other jobs and its own (515), then the failure report | proved |
 
-Measured with `make fv-abx_fv_walk.prove` in 171 s. The whole of `make -j 2 formal` took 188 s of wall time. On the small build (four queues, eight contexts) the same assertions run only in the random Verilator run of `make formal`, and the `bmc` task of `formal/abx_fv_walk.sby`, a check to depth 16 from reset outside CI, has not been run since the invariants were added.
+On the small build (four queues, eight contexts) PDR did not prove the phase bounds in 40 minutes. There the bounds rest on the `bmc` task of `formal/abx_fv_walk.sby` (depth 16 from reset, passed, outside CI) and on the random Verilator run of `make formal`, which completes 3,179 walks in 200,000 cycles.
