@@ -23,6 +23,8 @@ rtl/seq/abx_seq_pkg.sv
 rtl/spad/abx_spad_pkg.sv
 rtl/wdma/abx_wdma_pkg.sv
 rtl/acc/abx_acc.sv
+rtl/acc/abx_acc_out.sv
+rtl/acc/abx_acc_slots.sv
 rtl/acc/abx_acc_cvt.sv
 rtl/acc/abx_acc_stash.sv
 rtl/acc/abx_acc_half.sv

@@ -335,37 +335,29 @@ module abx_acc_half
 
   // Fold a value once its line is loaded and no fold of that entry is in flight. At the
   // full rate an entry comes back only after its fold has written it, so the interlock
-  // holds a value only while the stash drains a backlog.
-  logic [    FOLD_LAT:0]                 hazard_valid_r;
-  logic [    FOLD_LAT:0][    SLOT_W-1:0] hazard_slot_r;
-  logic [    FOLD_LAT:0][HALF_IDX_W-1:0] hazard_col_r;
+  // holds a value only while the stash drains a backlog. The folds in flight are read from
+  // the voted fold stages below, because a lost one would let a second fold of the entry
+  // read the sum before the first has written it.
+  localparam int unsigned FOLD_TAG_W = SLOT_W + HALF_IDX_W;
+
   logic                                  hazard;
   logic [LINE_IDX_W-1:0]                 head_line;
+  logic [    FOLD_LAT:0]                 stage_valid;
+  logic [    FOLD_LAT:0]                 stage_fp;
+  logic [    FOLD_LAT:0][FOLD_TAG_W-1:0] stage_tag;
 
   assign head_line = line_of(head_col);
 
   always_comb begin
     hazard = 1'b0;
     for (int i = 0; i <= FOLD_LAT; i++) begin
-      if (hazard_valid_r[i] && hazard_slot_r[i] == head_slot && hazard_col_r[i] == head_col) begin
+      if (stage_valid[i] && stage_tag[i] == {head_slot, head_col}) begin
         hazard = 1'b1;
       end
     end
   end
 
   assign stash_pop = stash_valid && i_loaded[head_slot][head_line] && !hazard;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hazard_valid_r <= '0;
-      hazard_slot_r  <= '0;
-      hazard_col_r   <= '0;
-    end else begin
-      hazard_valid_r <= {hazard_valid_r[FOLD_LAT-1:0], stash_pop};
-      hazard_slot_r  <= {hazard_slot_r[FOLD_LAT-1:0], head_slot};
-      hazard_col_r   <= {hazard_col_r[FOLD_LAT-1:0], head_col};
-    end
-  end
 
   // Read the partial sum. The fold's valid flag, slot and column are voted, because a
   // value added to the wrong column leaves the row sum that the check compares unchanged.
@@ -417,41 +409,43 @@ module abx_acc_half
   assign fold_stash_bad  = fold.valid && ^{fold.col, fold_value_r, fold_value_parity_r};
 
   // Add: INT32 with wrap-around, or FP32 to nearest even
-  localparam int unsigned FOLD_TAG_W = SLOT_W + HALF_IDX_W;
-  logic                                   int_valid;
-  logic  [FOLD_TAG_W-1:0]                 int_tag;
-  logic  [          31:0]                 int_sum;
-  logic                                   fp_valid;
-  logic  [FOLD_TAG_W-1:0]                 fp_tag;
-  fp32_t                                  fp_sum;
-  logic                                   write_valid;
-  logic  [    SLOT_W-1:0]                 write_slot;
-  logic  [HALF_IDX_W-1:0]                 write_col;
-  logic  [          31:0]                 write_value;
+  logic                         int_valid;
+  logic  [FOLD_TAG_W-1:0]       int_tag;
+  logic  [          31:0]       int_sum;
+  logic                         fp_valid;
+  logic  [FOLD_TAG_W-1:0]       fp_tag;
+  fp32_t                        fp_sum;
+  logic                         write_valid;
+  logic  [    SLOT_W-1:0]       write_slot;
+  logic  [HALF_IDX_W-1:0]       write_col;
+  logic  [          31:0]       write_value;
 
-  // Delay the integer sum to the FP adder's latency; valid flags and tags are voted
-  logic  [    FOLD_LAT:0]                 int_stage_valid;
-  logic  [    FOLD_LAT:0][FOLD_TAG_W-1:0] int_stage_tag;
-  logic  [    FOLD_LAT:0][          31:0] int_stage_sum;
+  // Track every fold to the adder's latency, and delay the integer sum with it; valid
+  // flags and tags are voted
+  logic  [    FOLD_LAT:0][31:0] int_stage_sum;
 
-  assign int_stage_valid[0] = fold.valid && !fold.fp;
-  assign int_stage_tag[0]   = {fold.slot, fold.col};
-  assign int_stage_sum[0]   = fold_old_r[31:0] + fold_value_r;
+  assign stage_valid[0]   = fold.valid;
+  assign stage_fp[0]      = fold.fp;
+  assign stage_tag[0]     = {fold.slot, fold.col};
+  assign int_stage_sum[0] = fold_old_r[31:0] + fold_value_r;
 
-  for (genvar i = 1; i <= FOLD_LAT; i++) begin : g_int_add
+  for (genvar i = 1; i <= FOLD_LAT; i++) begin : g_fold_stage
     logic [31:0] sum_r;
 
     abx_vote #(
-        .WIDTH(1 + FOLD_TAG_W)
-    ) u_ctl (
+        .WIDTH(2 + FOLD_TAG_W)
+    ) u_track (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_d({int_stage_valid[i-1], int_stage_valid[i-1] ? int_stage_tag[i-1] : int_stage_tag[i]}),
-        .o_q({int_stage_valid[i], int_stage_tag[i]})
+        .i_d({
+          stage_valid[i-1],
+          stage_valid[i-1] ? {stage_fp[i-1], stage_tag[i-1]} : {stage_fp[i], stage_tag[i]}
+        }),
+        .o_q({stage_valid[i], stage_fp[i], stage_tag[i]})
     );
 
     always_ff @(posedge i_clk) begin
-      if (int_stage_valid[i-1]) begin
+      if (stage_valid[i-1] && !stage_fp[i-1]) begin
         sum_r <= int_stage_sum[i-1];
       end
     end
@@ -459,8 +453,8 @@ module abx_acc_half
     assign int_stage_sum[i] = sum_r;
   end
 
-  assign int_valid = int_stage_valid[FOLD_LAT];
-  assign int_tag   = int_stage_tag[FOLD_LAT];
+  assign int_valid = stage_valid[FOLD_LAT] && !stage_fp[FOLD_LAT];
+  assign int_tag   = stage_tag[FOLD_LAT];
   assign int_sum   = int_stage_sum[FOLD_LAT];
 
   if (FP_ENABLE) begin : g_fp_add
@@ -643,6 +637,10 @@ module abx_acc_half
 
   // Integer and FP folds never finish together
   assert property (!(int_valid && fp_valid));
+
+  // The tracked folds finish with the FP adder
+  assert property (fp_valid == (stage_valid[FOLD_LAT] && stage_fp[FOLD_LAT]));
+  assert property (fp_valid |-> fp_tag == stage_tag[FOLD_LAT]);
 
   // The fold loop of an entry closes FOLD_LOOP cycles after its read, with no forwarding
   assert property (stash_pop |-> ##(FOLD_LOOP-1) write_valid && write_col == $past(

@@ -42,6 +42,29 @@ package abx_acc_pkg;
   // Tile buffer slot index
   typedef logic [SLOT_W-1:0] slot_idx_t;
 
+  // Slot states
+  typedef enum logic [2:0] {
+    SL_FREE   = 3'd0,
+    SL_RUN    = 3'd1,
+    SL_SETTLE = 3'd2,
+    SL_WAIT   = 3'd3,
+    SL_WRITE  = 3'd4,
+    SL_STREAM = 3'd5,
+    SL_DONE   = 3'd6,
+    SL_OPEN   = 3'd7
+  } slot_state_e;
+
+  function automatic logic is_fp(fmt_in_e fmt);
+    return FP_ENABLE && (fmt == FMT_E4M3 || fmt == FMT_MXFP4);
+  endfunction
+
+  // Scratchpad line of a partial-sum row segment
+  function automatic line_addr_t psum_line(logic [TILE_W-1:0] tile, logic [ROW_W-1:0] row,
+                                           logic [LINE_IDX_W-1:0] line);
+    return line_addr_t'(PSUM_BASE + int'(tile) * PSUM_TILE_LINES + int'(row) * PSUM_ROW_LINES +
+                        int'(line));
+  endfunction
+
   function automatic slot_idx_t slot_after(slot_idx_t slot);
     return (slot == slot_idx_t'(SLOTS - 1)) ? '0 : slot + 1'b1;
   endfunction

@@ -19,6 +19,8 @@ sources=(
   rtl/acc/abx_acc_stash.sv
   rtl/acc/abx_acc_half.sv
   rtl/acc/abx_acc_lane.sv
+  rtl/acc/abx_acc_out.sv
+  rtl/acc/abx_acc_slots.sv
   rtl/acc/abx_acc.sv
   dv/unit/acc/tb_acc.sv
 )

@@ -21,6 +21,7 @@ module tb_acc;
   localparam int unsigned STASH_COUNT_W = $clog2(abx_acc_pkg::HALF_STASH_DEPTH + 1);
   localparam int unsigned STASH_PTR_W = $clog2(abx_acc_pkg::HALF_STASH_DEPTH);
   localparam int unsigned HALF_IDX_W = (HALF_COLS > 1) ? $clog2(HALF_COLS) : 1;
+  localparam int unsigned FOLD_STAGES = FP_ENABLE ? abx_acc_fp_pkg::FP_ADD_LAT : 1;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -589,7 +590,7 @@ module tb_acc;
         pass_rec p;
         p = issue_q.pop_front();
         p.accepted = 1'b1;
-        p.slot = int'(u_dut.ctl.next);
+        p.slot = int'(u_dut.u_slots.ctl.next);
         // The feeder sends nothing of a pass it drops
         if (!p.dropped) begin
           schedule(p);
@@ -835,11 +836,69 @@ module tb_acc;
         u_dut.g_lane[0].u_lane.g_half[1].u_half.fold.slot == slot;
   endfunction
 
+  // A preload for the pass is under way: an early one runs while the pass is presented and
+  // before it is accepted, a late one after it was accepted into a free slot
+  function automatic bit preloading(pass_rec p);
+    if (!u_dut.pre.active) begin
+      return 1'b0;
+    end
+    if (u_dut.pre.early) begin
+      return !p.accepted && i_pass_valid && i_pass.id == p.pass.id;
+    end
+    return p.accepted && int'(u_dut.pre.slot) == p.slot;
+  endfunction
+
   // Upset a bit inside the unit at the moment the fault needs
   task automatic inject_later(pass_rec p);
     int                     start;
     abx_acc_pkg::slot_idx_t slot;
     start = cycle;
+
+    // Preload counters are upset during the pass's own preload, which may run before the
+    // pass is accepted
+    if (p.fault inside {FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT, FAULT_PRE_ROW_HELD}) begin
+      case (p.fault)
+        FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT: begin
+          // Flip a preload counter bit once the pass's preload has issued a request
+          int line;
+          int bit_index;
+          line = $urandom_range(0, ROW_LINES - 1);
+          bit_index = (p.fault == FAULT_PRE_OUT) ? $urandom_range(0, $bits(u_dut.pre_out_r) - 1) :
+              $urandom_range(0, $bits(u_dut.pre_row_r[0]) - 1);
+          @(negedge i_clk);
+          while (!(preloading(p) &&
+                   (p.fault == FAULT_PRE_OUT ? u_dut.pre_out_r != '0 : u_dut.pre_row_r != '0)) &&
+                 cycle - start < TIMEOUT) begin
+            @(negedge i_clk);
+          end
+          case (p.fault)
+            FAULT_PRE_ROW: u_dut.pre_row_r[line][bit_index] ^= 1'b1;
+            FAULT_PRE_SHADOW: u_dut.pre_row_shadow_r[line][bit_index] ^= 1'b1;
+            default: u_dut.pre_out_r[bit_index] ^= 1'b1;
+          endcase
+          $display("%s: line %0d bit %0d flipped at cycle %0d", p.fault.name(), line, bit_index,
+                   cycle);
+        end
+        FAULT_PRE_ROW_HELD: begin
+          // Flip the counter of the line whose read the scratchpad refuses, so the request
+          // must hold while its counter changes
+          int bit_index;
+          int line;
+          bit_index = $urandom_range(0, $bits(u_dut.pre_row_r[0]) - 1);
+          @(negedge i_clk);
+          while (!(preloading(p) && u_dut.o_pre_valid &&
+                   !u_dut.i_pre_ready) && cycle - start < TIMEOUT) begin
+            @(negedge i_clk);
+          end
+          line = int'(u_dut.pre_line);
+          u_dut.pre_row_r[line][bit_index] ^= 1'b1;
+          $display("%s: line %0d bit %0d flipped under a waiting read at cycle %0d", p.fault.name(),
+                   line, bit_index, cycle);
+        end
+      endcase
+      return;
+    end
+
     while (!p.accepted && !p.aborted && cycle - start < TIMEOUT) @(posedge i_clk);
     if (p.aborted) begin
       return;
@@ -897,46 +956,9 @@ module tb_acc;
         $display("%s: lane 0 half %0d stash entry %0d bit %0d flipped at cycle %0d",
                  p.fault.name(), half, entry, bit_index, cycle);
       end
-      FAULT_PRE_ROW, FAULT_PRE_SHADOW, FAULT_PRE_OUT: begin
-        // Flip a preload counter bit once the pass's preload has issued a request
-        int line;
-        int bit_index;
-        line = $urandom_range(0, ROW_LINES - 1);
-        bit_index = (p.fault == FAULT_PRE_OUT) ? $urandom_range(0, $bits(u_dut.pre_out_r) - 1) :
-            $urandom_range(0, $bits(u_dut.pre_row_r[0]) - 1);
-        @(negedge i_clk);
-        while (!(u_dut.pre.active && u_dut.pre.slot == slot &&
-                 (p.fault == FAULT_PRE_OUT ? u_dut.pre_out_r != '0 : u_dut.pre_row_r != '0)) &&
-               cycle - start < TIMEOUT) begin
-          @(negedge i_clk);
-        end
-        case (p.fault)
-          FAULT_PRE_ROW: u_dut.pre_row_r[line][bit_index] ^= 1'b1;
-          FAULT_PRE_SHADOW: u_dut.pre_row_shadow_r[line][bit_index] ^= 1'b1;
-          default: u_dut.pre_out_r[bit_index] ^= 1'b1;
-        endcase
-        $display("%s: line %0d bit %0d flipped at cycle %0d", p.fault.name(), line, bit_index,
-                 cycle);
-      end
-      FAULT_PRE_ROW_HELD: begin
-        // Flip the counter of the line whose read the scratchpad refuses, so the request
-        // must hold while its counter changes
-        int bit_index;
-        int line;
-        bit_index = $urandom_range(0, $bits(u_dut.pre_row_r[0]) - 1);
-        @(negedge i_clk);
-        while (!(u_dut.pre.active && u_dut.pre.slot == slot && u_dut.o_pre_valid &&
-                 !u_dut.i_pre_ready) && cycle - start < TIMEOUT) begin
-          @(negedge i_clk);
-        end
-        line = int'(u_dut.pre_line);
-        u_dut.pre_row_r[line][bit_index] ^= 1'b1;
-        $display("%s: line %0d bit %0d flipped under a waiting read at cycle %0d", p.fault.name(),
-                 line, bit_index, cycle);
-      end
       default: begin
         // Break a parity bit while the tile is written back or streamed
-        while (!(u_dut.ctl.state[slot] inside {u_dut.SL_WRITE, u_dut.SL_STREAM}) &&
+        while (!(u_dut.u_slots.ctl.state[slot] inside {abx_acc_pkg::SL_WRITE, abx_acc_pkg::SL_STREAM}) &&
                cycle - start < TIMEOUT) begin
           @(posedge i_clk);
         end

@@ -198,17 +198,17 @@ task automatic run_false_skip(string name, fmt_in_e fmt);
   // The simulator turns off every assertion whatever scope $assertoff names, so the
   // window is kept to that cycle.
   @(negedge i_clk);
-  if (u_dut.ctl.state[live.slot] != u_dut.SL_RUN) begin
+  if (u_dut.u_slots.ctl.state[live.slot] != abx_acc_pkg::SL_RUN) begin
     outcome_bad++;
     $display("ERROR %s: pass %0d is not waiting for drains", name, live.pass.id);
   end
   $display("%s: false drop report for pass %0d", name, live.pass.id);
-  $assertoff(0, tb_acc.u_dut.a_skip_aborted);
+  $assertoff(0, tb_acc.u_dut.u_slots.a_skip_aborted);
   i_skip_valid = 1'b1;
   i_skip_seq   = live.pass.id[PASS_SEQ_W-1:0];
   @(negedge i_clk);
   i_skip_valid = 1'b0;
-  $asserton(0, tb_acc.u_dut.a_skip_aborted);
+  $asserton(0, tb_acc.u_dut.u_slots.a_skip_aborted);
   drain_passes(name);
   report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
 endtask
@@ -256,6 +256,9 @@ typedef enum int {
   VOTE_STASH_WRITE_PTR,
   VOTE_STASH_READ_PTR,
   VOTE_STASH_FILL,
+  VOTE_FOLD_LAST,
+  VOTE_PRE_HOLD,
+  VOTE_OUT_HOLD,
   VOTE_CVT_1,
   VOTE_CVT_2,
   VOTE_CVT_3,
@@ -290,11 +293,11 @@ task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
   @(negedge i_clk);
   start = cycle;
   case (target)
-    VOTE_SLOT_CTL: `ACC_VOTE_UPSET(u_dut.u_ctl)
-    VOTE_PASS_0: `ACC_VOTE_UPSET(u_dut.g_pass[0].u_pass)
-    VOTE_PASS_1: `ACC_VOTE_UPSET(u_dut.g_pass[1].u_pass)
-    VOTE_PASS_2: `ACC_VOTE_UPSET(u_dut.g_pass[2].u_pass)
-    VOTE_WALK: `ACC_VOTE_UPSET(u_dut.u_walk)
+    VOTE_SLOT_CTL: `ACC_VOTE_UPSET(u_dut.u_slots.u_ctl)
+    VOTE_PASS_0: `ACC_VOTE_UPSET(u_dut.u_slots.g_pass[0].u_pass)
+    VOTE_PASS_1: `ACC_VOTE_UPSET(u_dut.u_slots.g_pass[1].u_pass)
+    VOTE_PASS_2: `ACC_VOTE_UPSET(u_dut.u_slots.g_pass[2].u_pass)
+    VOTE_WALK: `ACC_VOTE_UPSET(u_dut.u_out.u_walk)
     VOTE_PRELOAD: `ACC_VOTE_UPSET(u_dut.u_pre)
     VOTE_PRELOAD_SUM: `ACC_VOTE_UPSET(u_dut.u_sum_ctl)
     VOTE_LANE_STATUS: `ACC_VOTE_UPSET(u_dut.u_lane_status)
@@ -304,7 +307,7 @@ task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
     VOTE_OWNER: `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[1].u_half.u_owner)
     VOTE_VERIFY: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.u_verify)
     VOTE_INT_ADD:
-    `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[0].u_half.g_int_add[1].u_ctl)
+    `ACC_VOTE_UPSET(u_dut.g_lane[ARRAY_ROWS-1].u_lane.g_half[0].u_half.g_fold_stage[1].u_track)
     VOTE_PRELOAD_PASS: `ACC_VOTE_UPSET(u_dut.u_pre_pass)
     VOTE_RSP_TRACK: `ACC_VOTE_UPSET(u_dut.g_rsp_track[1].u_stage)
     VOTE_STASH_WRITE_PTR:
@@ -316,6 +319,10 @@ task automatic run_vote_upset(vote_target_e target, fmt_in_e fmt);
     VOTE_STASH_FILL:
     `ACC_VOTE_UPSET_BITS(u_dut.g_lane[0].u_lane.g_half[1].u_half.u_stash.u_fifo.u_ctl, 0,
                          STASH_COUNT_W + 2)
+    VOTE_FOLD_LAST:
+    `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[0].u_half.g_fold_stage[FOLD_STAGES].u_track)
+    VOTE_PRE_HOLD: `ACC_VOTE_UPSET(u_dut.u_pre_hold)
+    VOTE_OUT_HOLD: `ACC_VOTE_UPSET(u_dut.u_out.u_hold)
 `ifndef ABX_BUILD_EDGE
     VOTE_CVT_1: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[1].u_half.g_cvt.u_cvt.u_s1)
     VOTE_CVT_2: `ACC_VOTE_UPSET(u_dut.g_lane[0].u_lane.g_half[0].u_half.g_cvt.u_cvt.u_s2)
@@ -404,6 +411,69 @@ task automatic run_stash_slot_upset(fmt_in_e fmt);
   report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
 endtask
 
+// Upset the head row register under a writeback request or stream beat that waits: the
+// request holds its values, no handshake assertion fires, and every pass ends exact with
+// no bad pass, mismatch pulse or error report
+task automatic run_row_upset_waiting(fmt_in_e fmt, bit stream);
+  int    bad_before;
+  int    bad_passes_before;
+  int    pulses_before;
+  int    errs_before;
+  int    start;
+  bit    live;
+  string name;
+  name = $sformatf("head row upset under a waiting %s, %s", stream ? "stream beat" : "writeback",
+                   fmt.name());
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  bad_passes_before = bad_passes;
+  pulses_before = cksum_pulses;
+  errs_before = err_log.size();
+  sp_ready_pct = 50;
+  out_ready_pct = 50;
+  live = 1'b0;
+  fork
+    run_job(ctx_t'($urandom_range(0, NUM_CTX - 1)), fmt, TILES_M, TILES_N, ARRAY_ROWS, ARRAY_COLS,
+            stream ? 1 : 2, K_STEP, FAULT_NONE, 0);
+  join_none
+  @(negedge i_clk);
+  start = cycle;
+  while (!(stream ? u_dut.u_out.walk.out_presented && u_dut.u_out.i_state == abx_acc_pkg::SL_STREAM :
+           u_dut.u_out.walk.wb_presented) && cycle - start < TIMEOUT) begin
+    @(negedge i_clk);
+  end
+  if (stream ? u_dut.u_out.walk.out_presented : u_dut.u_out.walk.wb_presented) begin
+    int entry;
+    int bit_index;
+    if (stream) begin
+      entry = int'(u_dut.u_out.walk.st_beat) * POST_LANES +
+          $urandom_range(0, int'(u_dut.o_out.count) - 1);
+    end else begin
+      entry = int'(u_dut.u_out.walk.wb_line) * LINE_VALS + $urandom_range(0, LINE_VALS - 1);
+    end
+    bit_index = $urandom_range(0, abx_acc_pkg::ENTRY_W - 1);
+    u_dut.u_out.row_r[entry][bit_index] ^= 1'b1;
+    live = 1'b1;
+    $display("%s: entry %0d bit %0d at cycle %0d", name, entry, bit_index, cycle);
+  end
+  wait fork;
+  drain_passes(name);
+  repeat (4) @(posedge i_clk);
+  sp_ready_pct = 95;
+  out_ready_pct = 80;
+  if (!live) begin
+    outcome_bad++;
+    $display("ERROR %s: no request waited during the job", name);
+  end
+  if (bad_passes != bad_passes_before || cksum_pulses != pulses_before ||
+      err_log.size() != errs_before) begin
+    outcome_bad++;
+    $display("ERROR %s: %0d bad passes, %0d mismatch pulses and %0d error reports, expected none",
+             name, bad_passes - bad_passes_before, cksum_pulses - pulses_before,
+             err_log.size() - errs_before);
+  end
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
 // Short passes back to back with every port ready: count the cycles in which a pass
 // waits for a free slot, and the array's idle cycles between passes. The array model starts
 // a pass 8 to 16 cycles after the accept, which stands in for the feeder's lead.
@@ -434,7 +504,7 @@ task automatic run_slot_rate(string name, fmt_in_e fmt, int k_steps, int k_last)
     while (!stop) begin
       @(posedge i_clk);
       if (i_pass_valid && !o_pass_ready) begin
-        if (u_dut.ctl.state[u_dut.ctl.next] != u_dut.SL_FREE) begin
+        if (u_dut.u_slots.ctl.state[u_dut.u_slots.ctl.next] != abx_acc_pkg::SL_FREE) begin
           waits++;
         end else begin
           refusals++;
@@ -486,7 +556,7 @@ task automatic run_full_rate(string name, fmt_in_e fmt);
     end
     while (!stop) begin
       @(posedge i_clk);
-      if (i_pass_valid && !o_pass_ready && u_dut.ctl.state[u_dut.ctl.next] != u_dut.SL_FREE) begin
+      if (i_pass_valid && !o_pass_ready && u_dut.u_slots.ctl.state[u_dut.u_slots.ctl.next] != abx_acc_pkg::SL_FREE) begin
         waits++;
       end
     end
@@ -629,12 +699,19 @@ task automatic run_tests();
   end
 
   // Upsets in voted registers are outvoted and leave every pass exact
-  for (int t = VOTE_SLOT_CTL; t <= VOTE_STASH_FILL; t++) begin
+  for (int t = VOTE_SLOT_CTL; t <= VOTE_OUT_HOLD; t++) begin
     run_vote_upset(vote_target_e'(t), (t % 2 == 0) ? FMT_INT8 : FMT_INT4);
   end
   run_stash_slot_upset(FMT_INT8);
   if (FP_ENABLE) begin
     run_stash_slot_upset(FMT_MXFP4);
+  end
+
+  // Upsets of the head row under a waiting request leave the request as it was
+  run_row_upset_waiting(FMT_INT8, 1'b0);
+  run_row_upset_waiting(FMT_INT4, 1'b1);
+  if (FP_ENABLE) begin
+    run_row_upset_waiting(FMT_MXFP4, 1'b0);
   end
   if (FP_ENABLE) begin
     for (int t = VOTE_CVT_1; t <= VOTE_CVT_4; t++) begin
