@@ -868,3 +868,102 @@ endtask
 task automatic test_top_preload_upset_retry();
   test_top_upset_retry();
 endtask
+
+// The same retry test aimed at the accumulator's fold tracking, which keeps a second
+// fold of one tile-buffer entry from reading the sum before the first has written it
+task automatic test_top_hazard_upset_retry();
+  test_top_upset_retry();
+endtask
+
+// An upset of the accumulator's head row register while its writeback request or stream
+// beat waits at its port. The waiting request keeps its values, so no handshake
+// assertion fires, the job comes back OK and exact without a retry, and the next job
+// on the same block is exact. Jobs are repeated until upsets have landed under a
+// waiting request, and the test fails when none waited.
+task automatic test_top_row_upset_waiting();
+  int unsigned attempts = 16;
+  int unsigned wanted = 2;
+  int unsigned landed = 0;
+  int found[$];
+  int flop;
+  void'($value$plusargs("ATTEMPTS=%d", attempts));
+  build_env();
+  dut_memory();
+  if (!fault_setup()) return;
+  fault_find("u_acc.u_out.row_r", found);
+  if (found.size() != 1) begin
+    abx_tb_report::error($sformatf("%0d registers match u_acc.u_out.row_r, expected one",
+                                   found.size()));
+    return;
+  end
+  flop = found[0];
+  for (int unsigned a = 0; a < attempts && landed < wanted; a++) begin
+    abx_job job;
+    abx_job returned[$];
+    bit seen;
+    bit caught;
+    bit retried;
+    int unsigned from;
+    int entry;
+    int bit_index;
+    longint unsigned start;
+    fresh_block();
+    job = upset_job(a, $urandom % 2 ? ABX_IN_INT4 : ABX_IN_INT8);
+    from = u_mem.log.reads.size();
+    rings[0].build(job);
+    rings[0].post(job);
+    rings[0].notify();
+    wait_operand_read(0, from, 200_000, seen);
+
+    // Wait for a request that the scratchpad or post has refused and that still waits
+    caught = 0;
+    start = cycle;
+    while (!caught && cycle - start < 200_000 &&
+           u_mem.store.read16(rings[0].geom.used_idx_addr()) == 16'(rings[0].used_seen)) begin
+      @(negedge clk);
+      if (u_dut.u_acc.u_out.walk.wb_presented) begin
+        entry = int'(u_dut.u_acc.u_out.walk.wb_line) * int'(abx_acc_pkg::LINE_VALS) +
+            int'($urandom % abx_acc_pkg::LINE_VALS);
+        caught = 1;
+      end else if (u_dut.u_acc.u_out.walk.out_presented &&
+                   u_dut.u_acc.u_out.i_state == abx_acc_pkg::SL_STREAM) begin
+        entry = int'(u_dut.u_acc.u_out.walk.st_beat) * abx_cfg_pkg::POST_LANES +
+            int'($urandom % int'(u_dut.u_acc.o_out.count));
+        caught = 1;
+      end
+    end
+    if (caught) begin
+      bit_index = entry * int'(abx_acc_pkg::ENTRY_W) + int'($urandom % abx_acc_pkg::ENTRY_W);
+      upset(flop, bit_index, 1);
+      landed++;
+      $display("[%0t] attempt %0d: upset %s bit %0d (entry %0d) under a waiting %s", $time, a,
+               flop_name(flop), bit_index, entry,
+               u_dut.u_acc.u_out.walk.wb_presented ? "writeback" : "stream beat");
+    end else begin
+      $display("[%0t] attempt %0d: no request waited", $time, a);
+    end
+
+    // The job must come back OK and exact, with no retry when the upset landed
+    scoreboard.expect_no_retry = 0;
+    wait_single(job, 400_000, seen);
+    if (!seen) begin
+      abx_tb_report::error($sformatf("%s never returned", job.name));
+      return;
+    end
+    abx_tb_report::check(job.status[0] == ABX_ST_OK, $sformatf(
+                         "%s: status %h detail %h retries %0d, expected OK", job.name,
+                         job.status[0], job.status[1], job.status[2]));
+    if (job.status[0] != ABX_ST_OK) return;
+    drain_returns(rings[0], 0, returned, 1_000);
+    if (returned.size() == 0) return;
+    check_upset_ok(job, retried);
+    abx_tb_report::check(!retried, $sformatf("%s was retried after an upset under a waiting request",
+                                             job.name));
+    check_block_goes_on(1000 + a);
+    if (abx_tb_report::errors != 0) return;
+  end
+  $display("[%0t] %0d upsets of the head row under a waiting request", $time, landed);
+  abx_tb_report::check(landed >= wanted, $sformatf(
+                       "only %0d of %0d upsets found a waiting request in %0d jobs", landed,
+                       wanted, attempts));
+endtask

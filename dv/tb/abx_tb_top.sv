@@ -504,6 +504,8 @@ module abx_tb_top;
   `ABX_TB_TEST(top_port_read_limit)
   `ABX_TB_TEST(top_port_write_limit)
   `ABX_TB_TEST(top_tile_parity_writeback)
+  `ABX_TB_TEST(top_hazard_upset_retry)
+  `ABX_TB_TEST(top_row_upset_waiting)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
