@@ -224,7 +224,7 @@ for build in $builds; do
       children_cpu
       start_cpu=$cpu
       # shellcheck disable=SC2086
-      timeout "$run_limit" "$dir/obj/sim" ${runs[$run]} ${ABX_UNIT_PLUSARGS:-} +verilator+seed+$seed \
+      timeout "$run_limit" stdbuf -oL -eL "$dir/obj/sim" ${runs[$run]} ${ABX_UNIT_PLUSARGS:-} +verilator+seed+$seed \
         +verilator+rand+reset+2 ${cov_dir:+"+verilator+coverage+file+$coverage"} > "$log" 2>&1
       status=$?
       children_cpu
