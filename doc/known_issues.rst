@@ -24,12 +24,6 @@ Failing tests
        INT4 989.2 against 1,024. Every other orientation reaches 63.9 to the
        full peak, and INT4 and MXFP4 reach 128 in every orientation on the
        small build (top_rate_mxfp4 passes).
-   * - int4 full K-step passes back to back (``dv/unit/acc/run.sh``)
-     - An INT4 pass preloads its partial sums only after the pass is
-       accepted, so in INT4 a slot's writeback and the next preload never run
-       in the same cycle, and the array idled 546 cycles in this test on the
-       small build. The MXFP4 test of the same kind passes, with writeback
-       and preload taken together.
    * - coverage (``make coverage``)
      - 2 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps, which only
@@ -129,32 +123,27 @@ Weaknesses found by review, probes and unit tests
    * - Weakness
      - Detail
    * - Accumulator state without protection
-     - Two groups of accumulator registers are still unprotected. An upset of
-       a fold hazard register (``hazard_valid_r``, ``hazard_slot_r``,
-       ``hazard_col_r``) delays a fold by a few cycles, and could lose a fold
-       only if two folds of one entry came within the adder latency, which
-       the 32-cycle drain spacing rules out. The MX record queue and the
-       column scale chain serve FP passes only. Both findings come from
-       reading the RTL and were not tested. An upset of a stash entry's
-       column or value, or of a preload counter during its preload, is
-       detected and not corrected, so it costs its pass a retry. An upset of
-       the head row register (``row_r``) while its writeback request waits
-       for the scratchpad changes the write data under a presented request.
-       The entry parity then fails the job with CHECKSUM detail 2 at the
-       write, but the request handshake assertion fires as well. This too
-       comes from reading the RTL.
-   * - Scratchpad assertions after a preload counter upset
-     - An upset of the accumulator's preload row counter (``pre_row_r``) during
-       its preload makes two of the scratchpad's own assertions fail five
-       cycles later (``abx_spad.sv`` line 269 and ``abx_spad_rsp.sv`` line 153,
-       bank 2), in each of the 4 upsets that landed in a preload on the small
-       build and in 4 of the 6 on the edge build. The pass is charged and
-       retried and D is exact, but an invariant of the scratchpad's port is
-       broken (top_preload_upset_retry with ``pre_row_r``, seed 99 of
-       ``dv/tests/fault_small.list`` and seed 136 of
-       ``dv/tests/fault_edge.list``). These runs were made before a waiting
-       preload read was made to hold its row and line in the voted walk, and
-       have not been repeated since.
+     - Only the MX record queue and the column scale chain, which serve FP
+       passes, are unprotected. The fold hazard check reads the voted fold
+       stages (top_hazard_upset_retry, ``dv/unit/acc/run.sh``). A writeback
+       request or stream beat that waits keeps its values in a voted
+       register, so an upset of the head row register (``row_r``) under it
+       has no effect (top_row_upset_waiting). An upset of ``row_r`` before
+       its line is sent still fails the job with CHECKSUM detail 2. Preload
+       reads reach the scratchpad only from a voted request register, and
+       top_preload_upset_retry with ``pre_row_r`` (seed 99 small, seed 136
+       edge) ran with 2 and 5 upsets into a changing counter, each retried,
+       with no assertion failure.
+   * - Assertion failures in upset tests
+     - The upset lists run with ``+verilator+error+limit+1000``, and a test's
+       verdict comes from its own result line and exit code, so an RTL
+       assertion that fails after an upset does not fail the test. On the
+       edge build top_stash_upset_retry (seed 128) logged two failures of
+       the fold-loop assertion of ``abx_acc_half.sv`` after upsets of a
+       stash column bit, and on the small build top_mxfp4_tag_upset logged
+       one failure in ``abx_array_cell.sv``. Both tests still checked D and
+       passed. The cause of the fold-loop failure is not known, because the
+       property cannot fail in the RTL without an upset of its own inputs.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
@@ -163,7 +152,9 @@ Weaknesses found by review, probes and unit tests
        fold paths and the converter in separate stages, meets the clock with
        +17.5 ps, its worst path at the join of the two half sums (synthesized
        with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` on the lane
-       alone). The accumulator as a whole has not been timed.
+       alone). The accumulator as a whole has not been timed, nor have the
+       voted hold and preload request registers added to its writeback,
+       stream and preload paths.
    * - Feeder registers still without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
@@ -182,10 +173,11 @@ Weaknesses found by review, probes and unit tests
    * - Three tile-buffer slots and very short passes
      - A 64-cycle INT4 pass on the edge build waits for a slot, because a
        slot's tail (skew, settle, writeback or stream) lasts longer than two
-       such passes. The array idles 15.9 % of the time between passes of an
-       INT4 job with one K step of 128, and 5.8 % after a K step of 256. INT8
-       passes of the same job do not wait (``CONFIGS=edge
-       dv/unit/acc/run.sh``, slot test).
+       such passes. An INT4 pass now preloads behind a busy slot's
+       writeback, as MXFP4 does, but is accepted only when its preload ends.
+       The array idles 13.2 % of the time between passes of an INT4 job with
+       one K step of 128, and 6.6 % after a K step of 256. INT8 passes of the
+       same job do not wait (``CONFIGS=edge dv/unit/acc/run.sh``, slot test).
    * - Faulted-queue idle figure
      - On the edge and server builds top_fault_isolation_figures prints a
        negative idle time for the faulted queue (-190 and -223 cycles),
@@ -211,12 +203,11 @@ Weaknesses found by review, probes and unit tests
        limit keeps its progress lines.
    * - Accumulator unit testbench on the server configuration
      - The accumulator testbench's test program builds without C++
-       optimization, because gcc takes over an hour to optimize it. Built
-       wholly without optimization, its server configuration ran for more
-       than 13 minutes alone in a CI rehearsal without finishing, past the 1,200 s guard of its script, so
-       it runs in ``make long`` (suite acc_server, with a four-hour guard)
-       and CI runs the small and edge configurations. It has not been run to
-       its end since the lane stash was protected.
+       optimization, because gcc takes over an hour to optimize it. Its
+       server configuration built in 1,341 s and ran 38 minutes on a shared
+       machine without a verdict before it was stopped, so it runs in ``make
+       long`` (suite acc_server) and CI runs the small and edge
+       configurations.
    * - Unit test scripts
      - Every unit testbench script builds and runs through the shared runner
        ``dv/unit/run_unit.sh``. The accumulator testbench's own code still
