@@ -40,6 +40,7 @@ rtl/csr/abx_csr_log.sv
 rtl/csr/abx_csr_queue.sv
 rtl/feed/abx_feed.sv
 rtl/feed/abx_feed_bsum.sv
+rtl/feed/abx_feed_emit.sv
 rtl/feed/abx_feed_ecc_dec.sv
 rtl/feed/abx_feed_ecc_enc.sv
 rtl/feed/abx_feed_gen.sv

@@ -5,7 +5,7 @@ module abx_feed
   import abx_pkg::*;
   import abx_array_pkg::*;
   import abx_feed_pkg::*;
-  import abx_secded_pkg::*;
+  import abx_spad_pkg::bank_t;
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -45,8 +45,6 @@ module abx_feed
   localparam int unsigned TAIL = ((ARRAY_ROWS > ARRAY_COLS + 1) ? ARRAY_ROWS : ARRAY_COLS + 1) + 1;
   localparam int unsigned TAIL_W = $clog2(TAIL + 1);
   localparam logic [PASS_PTR_W-1:0] PASS_SLOTS_PTR = PASS_PTR_W'(PASS_SLOTS);
-  localparam int unsigned ENTRY_WORDS = ($bits(entry_t) + DATA_W - 1) / DATA_W;
-  localparam int unsigned TABLE_CHECK_W = ENTRY_WORDS * CHECK_W;
 
   // Table pointers and kill flags, triplicated against upsets
   typedef struct packed {
@@ -64,36 +62,11 @@ module abx_feed
     logic [PASS_SLOTS-1:0] kill;
   } ptr_t;
 
-  // Emitter state, triplicated as well
-  typedef struct packed {
-    logic                  drain_active;
-    logic                  in_pass;
-    logic [SLOT_W:0]       chunk_slots;
-    logic [SLOT_W-1:0]     slot;
-    logic [KSTEP_W-1:0]    step;
-    logic [KSTEP_W-1:0]    pass_slots;
-    fmt_in_e               fmt;
-    logic [PASS_SEQ_W-1:0] seq;
-    ctx_t                  ctx;
-    logic [SPAN_W-1:0]     span;
-  } emit_t;
-
-  function automatic emit_t emit_reset();
-    emit_t value;
-    value = '0;
-    value.fmt = FMT_INT8;
-    value.span = SPAN_W'(MIN_SPAN);
-    return value;
-  endfunction
-
-  localparam emit_t EMIT_RESET = emit_reset();
 
   // Pass table, filled in order and emptied by the emitter
-  entry_t                           table_r          [PASS_SLOTS];
   entry_t                           entry_in;
-  logic       [  TABLE_CHECK_W-1:0] table_check_r    [PASS_SLOTS];
-  logic       [  TABLE_CHECK_W-1:0] table_check_in;
-  entry_t                           table_fixed      [PASS_SLOTS];
+  entry_t                           entry_nxt        [PASS_SLOTS];
+  entry_t                           pass_entry       [PASS_SLOTS];
   ptr_t                             ptr_nxt;
   ptr_t                             ptr;
   logic                             pass_take;
@@ -112,6 +85,10 @@ module abx_feed
   logic                             rsp_a_valid;
   logic                             rsp_a_pop;
   rsp_t                             rsp_a;
+  logic                             next_a_valid;
+  bank_t                            next_a_bank;
+  logic                             stuck_b_valid;
+  bank_t                            stuck_b_bank;
   logic                             rsp_b_valid;
   logic                             rsp_b_pop;
   rsp_t                             rsp_b;
@@ -150,44 +127,17 @@ module abx_feed
 
   // Emitter
   logic       [PASS_IDX_W-1:0]      emit_idx;
-  fmt_in_e                          emit_fmt;
-  ctx_t                             emit_ctx;
-  logic                             emit_valid;
-  logic                             emit_mx;
-  logic       [   CHUNK_W-1:0]      emit_chunk_final;
-  logic       [   KSTEP_W-1:0]      emit_slots;
-  logic       [    SLOT_W-1:0]      emit_slots_less;
-  logic                             chunk_ready;
   logic                             transfer;
   logic                             transfer_scale;
   logic                             skip;
-  emit_t                            em_nxt;
-  emit_t                            em;
-  logic                             fp;
-  logic                             mx;
-  logic                             slot_pass_last;
-  logic                             slot_block_first;
-  logic                             slot_block_last;
-  logic                             slot_first;
-  logic                             slot_last;
-  logic                             span_met;
+  logic                             pass_done;
   logic                             emit;
-  logic                             chunk_end;
-  logic                             busy_r;
-
-  // Slot stage
-  op_ctrl_t                         ctrl_nxt;
-  op_ctrl_t                         ctrl_r;
-  logic       [ARRAY_ROWS-1:0][8:0] a_nxt;
-  logic       [ARRAY_COLS-1:0][8:0] b_nxt;
-  logic       [ARRAY_ROWS-1:0][8:0] a_r;
-  logic       [ARRAY_COLS-1:0][8:0] b_r;
-  logic       [ARRAY_ROWS-1:0]      nan_a_now;
-  logic       [ARRAY_COLS-1:0]      nan_b_now;
-  logic       [ARRAY_ROWS-1:0]      nan_a_r;
-  logic       [ARRAY_COLS-1:0]      nan_b_r;
-  logic                             mx_valid_r;
-  mx_blk_t                          mx_r;
+  logic                             scale_shift;
+  logic                             drain_active;
+  ctx_t                             drain_ctx;
+  op_ctrl_t                         ctrl;
+  logic       [ARRAY_ROWS-1:0][8:0] slot_stage_a;
+  logic       [ARRAY_COLS-1:0][8:0] slot_stage_b;
 
   // Errors and idle
   logic       [   NUM_CTX-1:0]      poison_pending_r;
@@ -207,40 +157,40 @@ module abx_feed
   always_comb begin
     for (int i = 0; i < PASS_SLOTS; i++) begin
       gen_view_a[i].kill = ptr.kill[i];
-      gen_view_a[i].fmt = table_fixed[i].fmt;
-      gen_view_a[i].buffered = !table_fixed[i].trans_a;
-      gen_view_a[i].k_len = table_fixed[i].k_len;
-      gen_view_a[i].count = LANE_COUNT_W'(table_fixed[i].rows);
-      gen_view_a[i].tile = OFFSET_W'(table_fixed[i].tile_m);
-      gen_view_a[i].base = table_fixed[i].a_base;
-      gen_view_a[i].mx_base = table_fixed[i].mx_a_base;
+      gen_view_a[i].fmt = pass_entry[i].fmt;
+      gen_view_a[i].buffered = !pass_entry[i].trans_a;
+      gen_view_a[i].k_len = pass_entry[i].k_len;
+      gen_view_a[i].count = LANE_COUNT_W'(pass_entry[i].rows);
+      gen_view_a[i].tile = OFFSET_W'(pass_entry[i].tile_m);
+      gen_view_a[i].base = pass_entry[i].a_base;
+      gen_view_a[i].mx_base = pass_entry[i].mx_a_base;
 
       gen_view_b[i].kill = ptr.kill[i];
-      gen_view_b[i].fmt = table_fixed[i].fmt;
-      gen_view_b[i].buffered = table_fixed[i].trans_b;
-      gen_view_b[i].k_len = table_fixed[i].k_len;
-      gen_view_b[i].count = LANE_COUNT_W'(table_fixed[i].cols);
-      gen_view_b[i].tile = OFFSET_W'(table_fixed[i].tile_n);
-      gen_view_b[i].base = table_fixed[i].b_base;
-      gen_view_b[i].mx_base = table_fixed[i].mx_b_base;
+      gen_view_b[i].fmt = pass_entry[i].fmt;
+      gen_view_b[i].buffered = pass_entry[i].trans_b;
+      gen_view_b[i].k_len = pass_entry[i].k_len;
+      gen_view_b[i].count = LANE_COUNT_W'(pass_entry[i].cols);
+      gen_view_b[i].tile = OFFSET_W'(pass_entry[i].tile_n);
+      gen_view_b[i].base = pass_entry[i].b_base;
+      gen_view_b[i].mx_base = pass_entry[i].mx_b_base;
 
       // Byte offset of the tile in a direct line, or in each half of a
       // four-bit pair line
       fill_view_a[i].kill = ptr.kill[i];
-      fill_view_a[i].fmt = table_fixed[i].fmt;
-      fill_view_a[i].buffered = !table_fixed[i].trans_a;
-      fill_view_a[i].k_len = table_fixed[i].k_len;
-      fill_view_a[i].count = LANE_COUNT_W'(table_fixed[i].rows);
-      fill_view_a[i].elem_offset = is_pair(table_fixed[i].fmt) ? SLOT_W'(gen_view_a[i].tile[SLOT_W-1:1]) :
+      fill_view_a[i].fmt = pass_entry[i].fmt;
+      fill_view_a[i].buffered = !pass_entry[i].trans_a;
+      fill_view_a[i].k_len = pass_entry[i].k_len;
+      fill_view_a[i].count = LANE_COUNT_W'(pass_entry[i].rows);
+      fill_view_a[i].elem_offset = is_pair(pass_entry[i].fmt) ? SLOT_W'(gen_view_a[i].tile[SLOT_W-1:1]) :
           gen_view_a[i].tile[SLOT_W-1:0];
       fill_view_a[i].scale_offset = gen_view_a[i].tile[SLOT_W-1:0];
 
       fill_view_b[i].kill = ptr.kill[i];
-      fill_view_b[i].fmt = table_fixed[i].fmt;
-      fill_view_b[i].buffered = table_fixed[i].trans_b;
-      fill_view_b[i].k_len = table_fixed[i].k_len;
-      fill_view_b[i].count = LANE_COUNT_W'(table_fixed[i].cols);
-      fill_view_b[i].elem_offset = is_pair(table_fixed[i].fmt) ? SLOT_W'(gen_view_b[i].tile[SLOT_W-1:1]) :
+      fill_view_b[i].fmt = pass_entry[i].fmt;
+      fill_view_b[i].buffered = pass_entry[i].trans_b;
+      fill_view_b[i].k_len = pass_entry[i].k_len;
+      fill_view_b[i].count = LANE_COUNT_W'(pass_entry[i].cols);
+      fill_view_b[i].elem_offset = is_pair(pass_entry[i].fmt) ? SLOT_W'(gen_view_b[i].tile[SLOT_W-1:1]) :
           gen_view_b[i].tile[SLOT_W-1:0];
       fill_view_b[i].scale_offset = gen_view_b[i].tile[SLOT_W-1:0];
     end
@@ -273,28 +223,20 @@ module abx_feed
   assign o_pass_ready = (ptr.head - ptr.emit) != PASS_SLOTS_PTR;
   assign pass_take = i_pass_valid && o_pass_ready && i_acc_ready;
 
-  // Store a pass with check bits; readers see every entry corrected
-  abx_feed_ecc_enc #(
-      .WIDTH($bits(entry_t))
-  ) u_table_enc (
-      .i_data (entry_in),
-      .o_check(table_check_in)
-  );
+  // Store a pass in a triplicated entry. Readers take the vote straight
+  // from the flops, because a check-bit correction here sat on the paths
+  // into the request tags and the transpose buffers.
+  for (genvar i = 0; i < PASS_SLOTS; i++) begin : g_table
+    assign entry_nxt[i] = (pass_take && ptr.head[PASS_IDX_W-1:0] == PASS_IDX_W'(i)) ?
+        entry_in : pass_entry[i];
 
-  always_ff @(posedge i_clk) begin
-    if (pass_take) begin
-      table_r[ptr.head[PASS_IDX_W-1:0]]       <= entry_in;
-      table_check_r[ptr.head[PASS_IDX_W-1:0]] <= table_check_in;
-    end
-  end
-
-  for (genvar i = 0; i < PASS_SLOTS; i++) begin : g_table_fix
-    abx_feed_ecc_dec #(
+    abx_vote #(
         .WIDTH($bits(entry_t))
-    ) u_fix (
-        .i_data (table_r[i]),
-        .i_check(table_check_r[i]),
-        .o_data (table_fixed[i])
+    ) u_entry (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_d    (entry_nxt[i]),
+        .o_q    (pass_entry[i])
     );
   end
 
@@ -311,7 +253,7 @@ module abx_feed
     ptr_nxt.gen_scale_b = ptr.gen_scale_b + PASS_PTR_W'(gen_scale_b_done);
     ptr_nxt.write_scale_a = ptr.write_scale_a + PASS_PTR_W'(write_scale_a_end);
     ptr_nxt.write_scale_b = ptr.write_scale_b + PASS_PTR_W'(write_scale_b_end);
-    if (skip || (transfer && ptr.chunk == emit_chunk_final)) begin
+    if (pass_done) begin
       ptr_nxt.emit  = ptr.emit + 1'b1;
       ptr_nxt.chunk = '0;
     end else if (transfer) begin
@@ -320,7 +262,7 @@ module abx_feed
     for (int i = 0; i < PASS_SLOTS; i++) begin
       if (PASS_IDX_W'(i) == ptr.head[PASS_IDX_W-1:0] && pass_take) begin
         ptr_nxt.kill[i] = i_ctx_abort[i_pass.ctx];
-      end else if (i_ctx_abort[table_fixed[i].ctx] &&
+      end else if (i_ctx_abort[pass_entry[i].ctx] &&
                    !(PASS_IDX_W'(i) == emit_idx && ptr.chunk != '0)) begin
         ptr_nxt.kill[i] = 1'b1;
       end
@@ -365,6 +307,12 @@ module abx_feed
       .o_sp_req      (o_spa_req),
       .i_sp_rsp_valid(i_spa_rsp_valid),
       .i_sp_rsp      (i_spa_rsp),
+      .i_avoid_valid (stuck_b_valid),
+      .i_avoid_bank  (stuck_b_bank),
+      .o_next_valid  (next_a_valid),
+      .o_next_bank   (next_a_bank),
+      .o_stuck_valid (),
+      .o_stuck_bank  (),
       .o_rsp_valid   (rsp_a_valid),
       .i_rsp_pop     (rsp_a_pop),
       .o_rsp         (rsp_a)
@@ -396,7 +344,7 @@ module abx_feed
       .i_discard       (skip),
       .i_discard_idx   (emit_idx),
       .i_shift         (emit),
-      .i_scale_shift   (emit && mx && slot_block_last),
+      .i_scale_shift   (scale_shift),
       .o_slot          (slot_a),
       .o_scale         (scale_a)
   );
@@ -430,6 +378,12 @@ module abx_feed
       .o_sp_req      (o_spb_req),
       .i_sp_rsp_valid(i_spb_rsp_valid),
       .i_sp_rsp      (i_spb_rsp),
+      .i_avoid_valid (next_a_valid),
+      .i_avoid_bank  (next_a_bank),
+      .o_next_valid  (),
+      .o_next_bank   (),
+      .o_stuck_valid (stuck_b_valid),
+      .o_stuck_bank  (stuck_b_bank),
       .o_rsp_valid   (rsp_b_valid),
       .i_rsp_pop     (rsp_b_pop),
       .o_rsp         (rsp_b)
@@ -461,7 +415,7 @@ module abx_feed
       .i_discard       (skip),
       .i_discard_idx   (emit_idx),
       .i_shift         (emit),
-      .i_scale_shift   (emit && mx && slot_block_last),
+      .i_scale_shift   (scale_shift),
       .o_slot          (slot_b),
       .o_scale         (scale_b)
   );
@@ -524,6 +478,12 @@ module abx_feed
         .o_sp_req      (o_spmx_req),
         .i_sp_rsp_valid(i_spmx_rsp_valid),
         .i_sp_rsp      (i_spmx_rsp),
+        .i_avoid_valid (1'b0),
+        .i_avoid_bank  ('0),
+        .o_next_valid  (),
+        .o_next_bank   (),
+        .o_stuck_valid (),
+        .o_stuck_bank  (),
         .o_rsp_valid   (rsp_mx_valid),
         .i_rsp_pop     (rsp_mx_pop),
         .o_rsp         (rsp_mx)
@@ -556,206 +516,61 @@ module abx_feed
                          rsp_mx_pop};
   end
 
-  // Next chunk to emit
+  // Emit the passes in table order
   assign emit_idx = ptr.emit[PASS_IDX_W-1:0];
-  assign emit_fmt = table_fixed[emit_idx].fmt;
-  assign emit_ctx = table_fixed[emit_idx].ctx;
-  assign emit_valid = ptr.emit != ptr.head;
-  assign emit_mx = FP_ENABLE && emit_fmt == FMT_MXFP4;
-  assign emit_chunk_final = last_chunk(emit_fmt, table_fixed[emit_idx].k_len);
-  assign emit_slots = pass_slots(emit_fmt, table_fixed[emit_idx].k_len);
-  assign emit_slots_less = SLOT_W'(emit_slots - 1'b1);
 
-  assign chunk_ready = fill_a_complete && fill_a_owner == emit_idx &&
-      fill_b_complete && fill_b_owner == emit_idx &&
-      (ptr.chunk != '0 || (scales_past && (!emit_mx ||
-       (scale_a_complete && scale_a_owner == emit_idx &&
-        scale_b_complete && scale_b_owner == emit_idx))));
-
-  // Hand a chunk over as the previous one sends its last slot
-  assign chunk_end = emit && ({1'b0, em.slot} + 1'b1) == em.chunk_slots;
-  // A pass starts only if its context is not being aborted, and once
-  // started it runs to its end so no cell keeps a partial sum
-  assign transfer = emit_valid && !ptr.kill[emit_idx] &&
-      (ptr.chunk != '0 || !i_ctx_abort[emit_ctx]) && chunk_ready &&
-      (!em.drain_active || chunk_end);
-  assign transfer_scale = transfer && emit_mx && ptr.chunk == '0;
-
-  // Drop a killed pass once every writer is past it
-  assign skip = emit_valid && ptr.kill[emit_idx] && ptr.write_a != ptr.emit &&
-      ptr.write_b != ptr.emit && scales_past;
-
-  // Name a dropped pass to the accumulator, which then retires it without drains. The
-  // report is voted because a lost one hangs an accumulator slot and a false one cuts a
-  // pass short.
-  logic [PASS_SEQ_W:0] skip_nxt;
-  logic [PASS_SEQ_W:0] skip_r;
-
-  assign skip_nxt = skip ? {1'b1, table_fixed[emit_idx].seq} : '0;
-
-  abx_vote #(
-      .WIDTH(PASS_SEQ_W + 1)
-  ) u_skip (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (skip_nxt),
-      .o_q    (skip_r)
+  abx_feed_emit u_emitter (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_pass_valid      (ptr.emit != ptr.head),
+      .i_pass_idx        (emit_idx),
+      .i_entry           (pass_entry[emit_idx]),
+      .i_kill            (ptr.kill[emit_idx]),
+      .i_chunk           (ptr.chunk),
+      .i_writers_past    (ptr.write_a != ptr.emit && ptr.write_b != ptr.emit && scales_past),
+      .i_scales_past     (scales_past),
+      .i_ctx_abort       (i_ctx_abort),
+      .i_fill_a_complete (fill_a_complete),
+      .i_fill_a_owner    (fill_a_owner),
+      .i_fill_b_complete (fill_b_complete),
+      .i_fill_b_owner    (fill_b_owner),
+      .i_scale_a_complete(scale_a_complete),
+      .i_scale_a_owner   (scale_a_owner),
+      .i_scale_b_complete(scale_b_complete),
+      .i_scale_b_owner   (scale_b_owner),
+      .o_transfer        (transfer),
+      .o_transfer_scale  (transfer_scale),
+      .o_skip            (skip),
+      .o_pass_done       (pass_done),
+      .o_shift           (emit),
+      .o_scale_shift     (scale_shift),
+      .i_slot_a          (slot_a),
+      .i_slot_b          (slot_b),
+      .i_scale_a         (scale_a),
+      .i_scale_b         (scale_b),
+      .o_ctrl            (ctrl),
+      .o_a               (slot_stage_a),
+      .o_b               (slot_stage_b),
+      .o_mx_valid        (o_mx_valid),
+      .o_mx              (o_mx),
+      .o_skip_valid      (o_skip_valid),
+      .o_skip_seq        (o_skip_seq),
+      .o_busy            (o_busy),
+      .o_drain_active    (drain_active),
+      .o_drain_ctx       (drain_ctx)
   );
-
-  assign o_skip_valid = skip_r[PASS_SEQ_W];
-  assign o_skip_seq   = skip_r[PASS_SEQ_W-1:0];
-
-  // Latch the pass at its first chunk and walk the slots of each chunk
-  // in the drain half
-  always_comb begin
-    em_nxt = em;
-    if (transfer && ptr.chunk == '0) begin
-      em_nxt.fmt = emit_fmt;
-      em_nxt.seq = table_fixed[emit_idx].seq;
-      em_nxt.ctx = emit_ctx;
-      em_nxt.pass_slots = emit_slots;
-    end
-    if (transfer) begin
-      em_nxt.drain_active = 1'b1;
-      em_nxt.chunk_slots = (ptr.chunk == emit_chunk_final) ?
-          {1'b0, emit_slots_less} + 1'b1 : (SLOT_W + 1)'(LINE_BYTES);
-      em_nxt.slot = '0;
-      if (ptr.chunk == '0) begin
-        em_nxt.step = '0;
-      end else if (emit) begin
-        em_nxt.step = em.step + 1'b1;
-      end
-    end else if (emit) begin
-      em_nxt.drain_active = !chunk_end;
-      em_nxt.slot = em.slot + 1'b1;
-      em_nxt.step = em.step + 1'b1;
-    end
-    if (emit) begin
-      em_nxt.in_pass = !slot_pass_last;
-    end
-    if (emit && slot_last) begin
-      em_nxt.span = SPAN_W'(1);
-    end else if (em.span != SPAN_W'(MIN_SPAN)) begin
-      em_nxt.span = em.span + 1'b1;
-    end
-  end
-
-  abx_vote #(
-      .WIDTH($bits(emit_t)),
-      .RESET(EMIT_RESET)
-  ) u_emit (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (em_nxt),
-      .o_q    (em)
-  );
-
-  // Slot position in the pass and its block
-  assign fp = is_fp(em.fmt);
-  assign mx = FP_ENABLE && em.fmt == FMT_MXFP4;
-  assign slot_pass_last = em.step == em.pass_slots - 1'b1;
-  assign slot_block_first = mx ? em.step[3:0] == '0 : em.step[4:0] == '0;
-  assign slot_block_last = mx ? em.step[3:0] == '1 : em.step[4:0] == '1;
-  assign slot_first = fp ? slot_block_first : em.step == '0;
-  assign slot_last = fp ? slot_block_last : slot_pass_last;
-
-  // Hold an end tag until the cell's previous drain is far enough back.
-  // A short INT pass thus waits before its last slot, not after it.
-  assign span_met = em.span == SPAN_W'(MIN_SPAN) || (mx && em.span >= SPAN_W'(MX_SPAN));
-  assign emit = em.drain_active && (!slot_last || span_met);
-
-  // Array busy from a pass's first slot to its last
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= 1'b0;
-    end else begin
-      busy_r <= emit || em.in_pass;
-    end
-  end
-
-  assign o_busy = busy_r;
-
-  // Feed NaN elements as zero, keeping a parity error visible
-  always_comb begin
-    ctrl_nxt = '0;
-    ctrl_nxt.valid = emit;
-    ctrl_nxt.first = emit && slot_first;
-    ctrl_nxt.last = emit && slot_last;
-    ctrl_nxt.pass_last = emit && slot_pass_last;
-    ctrl_nxt.fmt = em.fmt;
-    ctrl_nxt.pass_seq = em.seq;
-    ctrl_nxt.parity = ^{ctrl_nxt.valid, ctrl_nxt.first, ctrl_nxt.last, ctrl_nxt.pass_last,
-                        ctrl_nxt.fmt, ctrl_nxt.pass_seq};
-    for (int r = 0; r < ARRAY_ROWS; r++) begin
-      a_nxt[r] = emit ? slot_a[r] : '0;
-      nan_a_now[r] = FP_ENABLE && emit && em.fmt == FMT_E4M3 && e4m3_nan(slot_a[r][6:0]);
-      if (nan_a_now[r]) begin
-        a_nxt[r] = {slot_a[r][8] ^ ^slot_a[r][7:0], 8'd0};
-      end
-    end
-    for (int c = 0; c < ARRAY_COLS; c++) begin
-      b_nxt[c] = emit ? slot_b[c] : '0;
-      nan_b_now[c] = FP_ENABLE && emit && em.fmt == FMT_E4M3 && e4m3_nan(slot_b[c][6:0]);
-      if (nan_b_now[c]) begin
-        b_nxt[c] = {slot_b[c][8] ^ ^slot_b[c][7:0], 8'd0};
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_r <= '0;
-      a_r    <= '0;
-      b_r    <= '0;
-    end else begin
-      ctrl_r <= ctrl_nxt;
-      a_r    <= a_nxt;
-      b_r    <= b_nxt;
-    end
-  end
 
   abx_feed_skew u_skew (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_ctrl (ctrl_r),
-      .i_a    (a_r),
-      .i_b    (b_r),
+      .i_ctrl (ctrl),
+      .i_a    (slot_stage_a),
+      .i_b    (slot_stage_b),
       .o_a    (o_a),
       .o_b    (o_b),
       .o_bsum (o_bsum)
   );
 
-  // One MX record per FP block, sent with the block's last slot
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      nan_a_r    <= '0;
-      nan_b_r    <= '0;
-      mx_valid_r <= 1'b0;
-      mx_r       <= '0;
-    end else begin
-      mx_valid_r <= emit && fp && slot_block_last;
-      if (emit && fp && slot_block_last) begin
-        nan_a_r <= '0;
-        nan_b_r <= '0;
-        for (int r = 0; r < ARRAY_ROWS; r++) begin
-          mx_r.scale_a[r] <= mx ? scale_a[r] : SCALE_ONE;
-          mx_r.nan_a[r]   <= mx ? scale_a[r] == 8'hff : nan_a_r[r] || nan_a_now[r];
-        end
-        for (int c = 0; c < ARRAY_COLS; c++) begin
-          mx_r.scale_b[c] <= mx ? scale_b[c] : SCALE_ONE;
-          mx_r.nan_b[c]   <= mx ? scale_b[c] == 8'hff : nan_b_r[c] || nan_b_now[c];
-        end
-        mx_r.pass_seq  <= em.seq;
-        mx_r.pass_last <= slot_pass_last;
-      end else begin
-        nan_a_r <= nan_a_r | nan_a_now;
-        nan_b_r <= nan_b_r | nan_b_now;
-      end
-    end
-  end
-
-  assign o_mx_valid = mx_valid_r;
-  assign o_mx = mx_r;
 
   // Report poisoned lines, one context a cycle
   always_comb begin
@@ -773,13 +588,13 @@ module abx_feed
   always_comb begin
     poison_found = '0;
     if (poison_a) begin
-      poison_found[table_fixed[rsp_a.op.tidx].ctx] = 1'b1;
+      poison_found[pass_entry[rsp_a.op.tidx].ctx] = 1'b1;
     end
     if (poison_b) begin
-      poison_found[table_fixed[rsp_b.op.tidx].ctx] = 1'b1;
+      poison_found[pass_entry[rsp_b.op.tidx].ctx] = 1'b1;
     end
     if (poison_scale_a || poison_scale_b) begin
-      poison_found[table_fixed[rsp_mx.op.tidx].ctx] = 1'b1;
+      poison_found[pass_entry[rsp_mx.op.tidx].ctx] = 1'b1;
     end
   end
 
@@ -809,7 +624,7 @@ module abx_feed
       tail_r <= '{default: '0};
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (emit && em.ctx == ctx_t'(c)) begin
+        if (emit && drain_ctx == ctx_t'(c)) begin
           tail_r[c] <= TAIL_W'(TAIL);
         end else if (tail_r[c] != '0) begin
           tail_r[c] <= tail_r[c] - 1'b1;
@@ -820,10 +635,10 @@ module abx_feed
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      o_ctx_idle[c] = tail_r[c] == '0 && !(em.drain_active && em.ctx == ctx_t'(c));
+      o_ctx_idle[c] = tail_r[c] == '0 && !(drain_active && drain_ctx == ctx_t'(c));
       for (int i = 0; i < PASS_SLOTS; i++) begin
         if (PASS_PTR_W'(i) < ptr.head - ptr.emit &&
-            table_fixed[PASS_IDX_W'(ptr.emit + PASS_PTR_W'(i))].ctx == ctx_t'(c) &&
+            pass_entry[PASS_IDX_W'(ptr.emit + PASS_PTR_W'(i))].ctx == ctx_t'(c) &&
             !ptr.kill[PASS_IDX_W'(ptr.emit + PASS_PTR_W'(i))]) begin
           o_ctx_idle[c] = 1'b0;
         end
@@ -840,12 +655,6 @@ module abx_feed
   assert property (i_pass_valid && !(o_pass_ready && i_acc_ready) |=> i_pass_valid && $stable(
       i_pass
   ));
-  // Drains of a cell at least MIN_SPAN cycles apart, MX_SPAN in MXFP4
-  assert property (ctrl_nxt.last |-> em.span == SPAN_W'(MIN_SPAN) ||
-                   (ctrl_nxt.fmt == FMT_MXFP4 && em.span >= SPAN_W'(MX_SPAN)));
-  // Busy exactly while a pass is on the array
-  assert property (emit |=> o_busy);
-  assert property (ctrl_r.valid |-> o_busy);
   // Pointers stay ordered: emitter, writers, generators, head
   assert property (ptr.write_a - ptr.emit <= ptr.gen_a - ptr.emit);
   assert property (ptr.write_b - ptr.emit <= ptr.gen_b - ptr.emit);
@@ -858,10 +667,6 @@ module abx_feed
     assert property (ptr.gen_scale_b - ptr.emit <= ptr.gen_scale_a - ptr.emit);
     assert property (ptr.gen_scale_a - ptr.emit <= ptr.head - ptr.emit);
   end
-  // A pass that started is never dropped
-  assert property (transfer |-> !skip);
-  // The last slot of a pass is the last slot of its chunk
-  assert property (emit && slot_pass_last |-> chunk_end);
 `endif
 
 endmodule

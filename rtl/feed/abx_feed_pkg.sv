@@ -38,6 +38,9 @@ package abx_feed_pkg;
   localparam int unsigned MX_SPAN = 16;
   localparam int unsigned SPAN_W = $clog2(MIN_SPAN + 1);
 
+  // Requests a port holds, so that it can send the younger one first
+  localparam int unsigned REQ_SLOTS = 2;
+
   // Responses held per scratchpad port, enough to cover the read latency
   // and a chunk switch
   localparam int unsigned RSP_DEPTH = 8;

@@ -5,6 +5,8 @@ module abx_feed_port
   import abx_pkg::*;
   import abx_feed_pkg::*;
   import abx_secded_pkg::*;
+  import abx_spad_pkg::bank_t;
+  import abx_spad_pkg::bank_of;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,6 +24,16 @@ module abx_feed_port
     input  logic    i_sp_rsp_valid,
     input  sp_rsp_t i_sp_rsp,
 
+    // Bank that the other feeder port takes this cycle, the bank of the
+    // line this port shows, and that of a chunk's last line that this port
+    // cannot put off
+    input  logic  i_avoid_valid,
+    input  bank_t i_avoid_bank,
+    output logic  o_next_valid,
+    output bank_t o_next_bank,
+    output logic  o_stuck_valid,
+    output bank_t o_stuck_bank,
+
     // Responses in request order
     output logic o_rsp_valid,
     input  logic i_rsp_pop,
@@ -36,10 +48,15 @@ module abx_feed_port
   localparam int unsigned FIFO_DEPTH = RSP_DEPTH - 1;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
-  // Request control, pipe valids, credits and the head's valid,
-  // triplicated against upsets
+  // Request window, pipe valids, credits and the head's valid,
+  // triplicated against upsets. A request shown and not taken stays shown.
   typedef struct packed {
-    logic                   req_valid;
+    logic [REQ_SLOTS-1:0]   req_valid;
+    logic [REQ_SLOTS-1:0]   req_last;
+    logic [REQ_SLOTS-1:0]   req_pass_end;
+    logic [REQ_SLOTS-1:0]   req_end;
+    logic                   shown;
+    logic                   shown_sel;
     logic [RSP_COUNT_W-1:0] reserved;
     logic [SPAD_RD_LAT-1:0] pipe_valid;
     logic                   head_valid;
@@ -49,16 +66,29 @@ module abx_feed_port
   ctl_t                         ctl;
   logic                         issue;
   logic                         take;
+  logic                         swap;
+  logic                         sel;
+  logic                         sel_valid;
+  logic       [REQ_SLOTS-1:0]   kept;
+  logic       [REQ_SLOTS-1:0]   kept_last;
+  logic       [REQ_SLOTS-1:0]   kept_pass_end;
+  logic       [REQ_SLOTS-1:0]   kept_end;
+  logic                         load_slot;
+  logic       [REQ_SLOTS-1:0]   load;
 
-  // Request register, with check bits over the whole request and over the
-  // tag alone, which travels on through the read pipe and the FIFO
-  op_t                          req_op_r;
-  line_addr_t                   req_addr_r;
-  logic       [ REQ_CHECK_W-1:0] req_check_r;
-  logic       [  OP_CHECK_W-1:0] op_check_r;
+  // Request window with check bits over each request. The control copy
+  // of the last and pass end flags wins over the stored ones, because the
+  // flags move to the older line when a chunk's last line passes it. The
+  // bank is a hint that only picks the order, so it has no check bits.
+  op_t                          req_op_r    [REQ_SLOTS];
+  line_addr_t                   req_addr_r  [REQ_SLOTS];
+  logic       [ REQ_CHECK_W-1:0] req_check_r [REQ_SLOTS];
+  bank_t                        bank_hint_r [REQ_SLOTS];
   logic       [ REQ_CHECK_W-1:0] req_check_in;
-  logic       [  OP_CHECK_W-1:0] op_check_in;
-  op_t                          req_op;
+  op_t                          tag_out;
+  logic       [  OP_CHECK_W-1:0] tag_check;
+  op_t                          req_op_fixed  [REQ_SLOTS];
+  line_addr_t                   req_addr_fixed[REQ_SLOTS];
   line_addr_t                   req_addr;
 
   // Read pipe
@@ -92,35 +122,71 @@ module abx_feed_port
       .o_check(req_check_in)
   );
 
-  abx_feed_ecc_enc #(
-      .WIDTH(OP_BITS)
-  ) u_op_enc (
-      .i_data (i_op),
-      .o_check(op_check_in)
-  );
+  // Show the younger request first when the older one would meet the
+  // other port on its bank. Only lines of one chunk trade places, so the
+  // chunk still completes with its last tag in the transpose buffer.
+  assign swap = i_avoid_valid && ctl.req_valid == '1 && !ctl.req_last[0] && !ctl.req_end[1] &&
+      bank_hint_r[0] == i_avoid_bank && bank_hint_r[1] != i_avoid_bank;
+  assign sel = ctl.shown ? ctl.shown_sel : swap;
+  assign sel_valid = ctl.req_valid[sel];
 
-  // Correct the request on its way out
-  abx_feed_ecc_dec #(
-      .WIDTH(REQ_BITS)
-  ) u_req_dec (
-      .i_data ({req_op_r, req_addr_r}),
-      .i_check(req_check_r),
-      .o_data ({req_op, req_addr})
-  );
+  // Correct both requests on their way out, so that the choice comes after
+  // the correction
+  for (genvar i = 0; i < REQ_SLOTS; i++) begin : g_req_dec
+    abx_feed_ecc_dec #(
+        .WIDTH(REQ_BITS)
+    ) u_req_dec (
+        .i_data ({req_op_r[i], req_addr_r[i]}),
+        .i_check(req_check_r[i]),
+        .o_data ({req_op_fixed[i], req_addr_fixed[i]})
+    );
+  end
+
+  assign req_addr = req_addr_fixed[sel];
 
   // End markers skip the scratchpad but keep their place in the pipe
-  assign issue = ctl.req_valid && (req_op.kind == OP_END || i_sp_ready);
-  assign o_op_ready = (!ctl.req_valid || issue) && (ctl.reserved < RSP_COUNT_W'(RSP_DEPTH));
+  assign issue = sel_valid && (ctl.req_end[sel] || i_sp_ready);
+  assign o_op_ready = (!ctl.req_valid[1] || issue) && (ctl.reserved < RSP_COUNT_W'(RSP_DEPTH));
   assign take = i_op_valid && o_op_ready;
 
-  // Step the request, the pipe and the credits
+  // Entries left after the issue, packed to the front, then the new one
+  always_comb begin
+    kept = ctl.req_valid;
+    kept_last = ctl.req_last;
+    kept_pass_end = ctl.req_pass_end;
+    kept_end = ctl.req_end;
+    if (issue && !sel) begin
+      kept = {1'b0, ctl.req_valid[1]};
+      kept_last = {1'b0, ctl.req_last[1]};
+      kept_pass_end = {1'b0, ctl.req_pass_end[1]};
+      kept_end = {1'b0, ctl.req_end[1]};
+    end else if (issue) begin
+      // The older line takes over the flags of the one that passed it
+      kept = {1'b0, ctl.req_valid[0]};
+      kept_last = {1'b0, ctl.req_last[1]};
+      kept_pass_end = {1'b0, ctl.req_pass_end[1]};
+      kept_end = {1'b0, ctl.req_end[0]};
+    end
+    load_slot = kept[0];
+    load = '0;
+    load[load_slot] = take;
+  end
+
+  // Step the window, the pipe and the credits
   always_comb begin
     ctl_nxt = ctl;
+    ctl_nxt.req_valid = kept;
+    ctl_nxt.req_last = kept_last;
+    ctl_nxt.req_pass_end = kept_pass_end;
+    ctl_nxt.req_end = kept_end;
     if (take) begin
-      ctl_nxt.req_valid = 1'b1;
-    end else if (issue) begin
-      ctl_nxt.req_valid = 1'b0;
+      ctl_nxt.req_valid[load_slot] = 1'b1;
+      ctl_nxt.req_last[load_slot] = i_op.last;
+      ctl_nxt.req_pass_end[load_slot] = i_op.pass_end;
+      ctl_nxt.req_end[load_slot] = i_op.kind == OP_END;
     end
+    ctl_nxt.shown = sel_valid && !issue;
+    ctl_nxt.shown_sel = sel;
     ctl_nxt.reserved = ctl.reserved + RSP_COUNT_W'(take) - RSP_COUNT_W'(o_rsp_valid && i_rsp_pop);
     ctl_nxt.pipe_valid = {ctl.pipe_valid[SPAD_RD_LAT-2:0], issue};
     if (head_load) begin
@@ -139,16 +205,33 @@ module abx_feed_port
       .o_q    (ctl)
   );
 
+  // Move the younger entry up when the older one leaves, and load the new
+  // one behind what is kept
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      req_op_r    <= i_op;
-      req_addr_r  <= i_addr;
-      req_check_r <= req_check_in;
-      op_check_r  <= op_check_in;
+    if (issue && !sel) begin
+      req_op_r[0]    <= req_op_r[1];
+      req_addr_r[0]  <= req_addr_r[1];
+      req_check_r[0] <= req_check_r[1];
+      bank_hint_r[0] <= bank_hint_r[1];
+    end
+    for (int i = 0; i < REQ_SLOTS; i++) begin
+      if (load[i]) begin
+        req_op_r[i]    <= i_op;
+        req_addr_r[i]  <= i_addr;
+        req_check_r[i] <= req_check_in;
+        bank_hint_r[i] <= bank_of(i_addr);
+      end
     end
   end
 
-  assign o_sp_valid = ctl.req_valid && req_op.kind != OP_END;
+  assign o_sp_valid = sel_valid && !ctl.req_end[sel];
+
+  // Banks for the other feeder port
+  assign o_next_valid = o_sp_valid;
+  assign o_next_bank = bank_hint_r[sel];
+  assign o_stuck_valid = ctl.req_valid[0] && ctl.req_last[0] && !ctl.req_end[0] &&
+      !(ctl.shown && ctl.shown_sel);
+  assign o_stuck_bank = bank_hint_r[0];
 
   always_comb begin
     o_sp_req       = '0;
@@ -157,10 +240,25 @@ module abx_feed_port
     o_sp_req.addr  = req_addr;
   end
 
+  // Send the corrected tag with the flags of its place in the order, and
+  // encode it again for the read pipe and the FIFO
+  always_comb begin
+    tag_out = req_op_fixed[sel];
+    tag_out.last = !sel && ctl.req_last[0];
+    tag_out.pass_end = !sel && ctl.req_pass_end[0];
+  end
+
+  abx_feed_ecc_enc #(
+      .WIDTH(OP_BITS)
+  ) u_tag_enc (
+      .i_data (tag_out),
+      .o_check(tag_check)
+  );
+
   // Follow each tag through the read latency
   always_ff @(posedge i_clk) begin
-    pipe_op_r[0]    <= req_op_r;
-    pipe_check_r[0] <= op_check_r;
+    pipe_op_r[0]    <= tag_out;
+    pipe_check_r[0] <= tag_check;
     for (int i = 1; i < SPAD_RD_LAT; i++) begin
       pipe_op_r[i]    <= pipe_op_r[i-1];
       pipe_check_r[i] <= pipe_check_r[i-1];
@@ -195,7 +293,7 @@ module abx_feed_port
   // The scratchpad counts corrected reads itself, and only the kind of a
   // tag matters before the FIFO
   logic unused;
-  assign unused = ^{i_sp_rsp.corrected, req_op, arrive_op};
+  assign unused = ^{i_sp_rsp.corrected, arrive_op};
 
   // Hold responses behind the head; an arrival goes straight to a free
   // head when nothing waits
@@ -267,6 +365,11 @@ module abx_feed_port
 
   // Scratchpad request held until accepted
   assert property (o_sp_valid && !i_sp_ready |=> o_sp_valid && $stable(o_sp_req));
+  // The window fills from the front, and a chunk's last line is never passed
+  assert property (ctl.req_valid[1] |-> ctl.req_valid[0]);
+  assert property (issue && sel |-> ctl.req_valid[0] && !ctl.req_last[0] && !ctl.req_end[1]);
+  // The stored flags agree with the control copy until a line is passed
+  assert property (ctl.req_valid[0] && !ctl.req_last[0] |-> !req_op_fixed[0].last);
   // Reads answer exactly SPAD_RD_LAT cycles after acceptance
   assert property (i_sp_rsp_valid == (arrive && arrive_op.kind != OP_END));
   // Credits keep the FIFO from overflowing

@@ -57,21 +57,16 @@ module tb_feed;
   logic pass_ready;
   pass_t pass_in;
   logic acc_ready;
-  logic spa_valid;
-  logic spa_ready;
-  sp_req_t spa_req;
-  logic spa_rsp_valid;
-  sp_rsp_t spa_rsp;
-  logic spb_valid;
-  logic spb_ready;
-  sp_req_t spb_req;
-  logic spb_rsp_valid;
-  sp_rsp_t spb_rsp;
-  logic spmx_valid;
-  logic spmx_ready;
-  sp_req_t spmx_req;
-  logic spmx_rsp_valid;
-  sp_rsp_t spmx_rsp;
+  // Scratchpad ports in the scratchpad's priority order
+  localparam int SP_A = 0;
+  localparam int SP_B = 1;
+  localparam int SP_MX = 2;
+  localparam int SP_COUNT = 3;
+  logic sp_valid[SP_COUNT];
+  logic sp_ready[SP_COUNT];
+  sp_req_t sp_req[SP_COUNT];
+  logic sp_rsp_valid[SP_COUNT];
+  sp_rsp_t sp_rsp[SP_COUNT];
   logic busy;
   a_op_t [R-1:0] a_out;
   b_op_t [C-1:0] b_out;
@@ -93,21 +88,21 @@ module tb_feed;
       .o_pass_ready   (pass_ready),
       .i_pass         (pass_in),
       .i_acc_ready    (acc_ready),
-      .o_spa_valid    (spa_valid),
-      .i_spa_ready    (spa_ready),
-      .o_spa_req      (spa_req),
-      .i_spa_rsp_valid(spa_rsp_valid),
-      .i_spa_rsp      (spa_rsp),
-      .o_spb_valid    (spb_valid),
-      .i_spb_ready    (spb_ready),
-      .o_spb_req      (spb_req),
-      .i_spb_rsp_valid(spb_rsp_valid),
-      .i_spb_rsp      (spb_rsp),
-      .o_spmx_valid   (spmx_valid),
-      .i_spmx_ready   (spmx_ready),
-      .o_spmx_req     (spmx_req),
-      .i_spmx_rsp_valid(spmx_rsp_valid),
-      .i_spmx_rsp     (spmx_rsp),
+      .o_spa_valid    (sp_valid[SP_A]),
+      .i_spa_ready    (sp_ready[SP_A]),
+      .o_spa_req      (sp_req[SP_A]),
+      .i_spa_rsp_valid(sp_rsp_valid[SP_A]),
+      .i_spa_rsp      (sp_rsp[SP_A]),
+      .o_spb_valid    (sp_valid[SP_B]),
+      .i_spb_ready    (sp_ready[SP_B]),
+      .o_spb_req      (sp_req[SP_B]),
+      .i_spb_rsp_valid(sp_rsp_valid[SP_B]),
+      .i_spb_rsp      (sp_rsp[SP_B]),
+      .o_spmx_valid   (sp_valid[SP_MX]),
+      .i_spmx_ready   (sp_ready[SP_MX]),
+      .o_spmx_req     (sp_req[SP_MX]),
+      .i_spmx_rsp_valid(sp_rsp_valid[SP_MX]),
+      .i_spmx_rsp     (sp_rsp[SP_MX]),
       .o_a            (a_out),
       .o_b            (b_out),
       .o_bsum         (bsum_out),
@@ -135,12 +130,11 @@ module tb_feed;
   line_t mem[SPAD_LINES];
   bit poisoned[int];
   int ready_pct;
-  int rsp_a_time[$];
-  int rsp_a_addr[$];
-  int rsp_b_time[$];
-  int rsp_b_addr[$];
-  int rsp_mx_time[$];
-  int rsp_mx_addr[$];
+  bit bank_conflicts;
+  bit sp_free[SP_COUNT];
+  int sp_wait[SP_COUNT];
+  int rsp_time[SP_COUNT][$];
+  int rsp_addr[SP_COUNT][$];
 
   // Expected streams
   exp_pass_t passes[$];
@@ -424,67 +418,71 @@ module tb_feed;
     poisoned.delete();
   endtask
 
+  // Bank of a line, the XOR of its 4-bit chunks as the scratchpad hashes it
+  function automatic int line_bank(input line_addr_t line);
+    int bank;
+    bank = 0;
+    for (int shift = 0; shift < $bits(line_addr_t); shift += 4) bank ^= int'(line >> shift) & 15;
+    return bank;
+  endfunction
+
   // Scratchpad ports: random stalls, responses after SPAD_RD_LAT cycles
   always @(negedge clk) begin
-    spa_ready <= $urandom_range(99) < ready_pct;
-    spb_ready <= $urandom_range(99) < ready_pct;
-    spmx_ready <= $urandom_range(99) < ready_pct;
+    for (int p = 0; p < SP_COUNT; p++) sp_free[p] <= $urandom_range(99) < ready_pct;
   end
 
-  // The scratchpad is reset with the feeder and drops reads in flight
+  // With bank conflicts on, a port loses its bank to another port on the same
+  // bank that is urgent while it is not, or of higher priority at equal
+  // urgency. A request is urgent after waiting 16 cycles.
+  always_comb begin
+    for (int p = 0; p < SP_COUNT; p++) begin
+      sp_ready[p] = sp_free[p];
+      if (bank_conflicts) begin
+        for (int q = 0; q < SP_COUNT; q++) begin
+          bit mine_urgent;
+          bit other_urgent;
+          mine_urgent  = sp_wait[p] >= 16;
+          other_urgent = sp_wait[q] >= 16;
+          if (q != p && sp_valid[q] && sp_free[q] &&
+              line_bank(sp_req[q].addr) == line_bank(sp_req[p].addr) &&
+              ((other_urgent && !mine_urgent) || (other_urgent == mine_urgent && q < p)))
+            sp_ready[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Take requests; the scratchpad is reset with the feeder and drops reads
+  // in flight
   always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_a_time.delete();
-      rsp_a_addr.delete();
-      rsp_b_time.delete();
-      rsp_b_addr.delete();
-      rsp_mx_time.delete();
-      rsp_mx_addr.delete();
-    end
-    if (rst_n && spmx_valid && spmx_ready) begin
-      rsp_mx_time.push_back(cycle + SPAD_RD_LAT);
-      rsp_mx_addr.push_back(int'(spmx_req.addr));
-    end
-    if (rst_n && spa_valid && spa_ready) begin
-      rsp_a_time.push_back(cycle + SPAD_RD_LAT);
-      rsp_a_addr.push_back(int'(spa_req.addr));
-    end
-    if (rst_n && spb_valid && spb_ready) begin
-      rsp_b_time.push_back(cycle + SPAD_RD_LAT);
-      rsp_b_addr.push_back(int'(spb_req.addr));
+    for (int p = 0; p < SP_COUNT; p++) begin
+      if (!rst_n) begin
+        rsp_time[p].delete();
+        rsp_addr[p].delete();
+        sp_wait[p] <= 0;
+      end else begin
+        sp_wait[p] <= (sp_valid[p] && !sp_ready[p]) ? sp_wait[p] + 1 : 0;
+        if (sp_valid[p] && sp_ready[p]) begin
+          rsp_time[p].push_back(cycle + SPAD_RD_LAT);
+          rsp_addr[p].push_back(int'(sp_req[p].addr));
+        end
+      end
     end
   end
 
+  // Answer each port from the memory
   always @(negedge clk) begin
-    spa_rsp_valid <= 1'b0;
-    spa_rsp <= 'x;
-    spb_rsp_valid <= 1'b0;
-    spb_rsp <= 'x;
-    spmx_rsp_valid <= 1'b0;
-    spmx_rsp <= 'x;
-    if (rsp_mx_time.size() != 0 && rsp_mx_time[0] == cycle) begin
-      void'(rsp_mx_time.pop_front());
-      spmx_rsp_valid <= 1'b1;
-      spmx_rsp.rdata <= mem[rsp_mx_addr[0]];
-      spmx_rsp.poison <= poisoned.exists(rsp_mx_addr[0]);
-      spmx_rsp.corrected <= 1'b0;
-      void'(rsp_mx_addr.pop_front());
-    end
-    if (rsp_a_time.size() != 0 && rsp_a_time[0] == cycle) begin
-      void'(rsp_a_time.pop_front());
-      spa_rsp_valid <= 1'b1;
-      spa_rsp.rdata <= mem[rsp_a_addr[0]];
-      spa_rsp.poison <= poisoned.exists(rsp_a_addr[0]);
-      spa_rsp.corrected <= 1'b0;
-      void'(rsp_a_addr.pop_front());
-    end
-    if (rsp_b_time.size() != 0 && rsp_b_time[0] == cycle) begin
-      void'(rsp_b_time.pop_front());
-      spb_rsp_valid <= 1'b1;
-      spb_rsp.rdata <= mem[rsp_b_addr[0]];
-      spb_rsp.poison <= poisoned.exists(rsp_b_addr[0]);
-      spb_rsp.corrected <= 1'b0;
-      void'(rsp_b_addr.pop_front());
+    for (int p = 0; p < SP_COUNT; p++) begin
+      sp_rsp_valid[p] <= 1'b0;
+      sp_rsp[p] <= 'x;
+      if (rsp_time[p].size() != 0 && rsp_time[p][0] == cycle) begin
+        void'(rsp_time[p].pop_front());
+        sp_rsp_valid[p] <= 1'b1;
+        sp_rsp[p].rdata <= mem[rsp_addr[p][0]];
+        sp_rsp[p].poison <= poisoned.exists(rsp_addr[p][0]);
+        sp_rsp[p].corrected <= 1'b0;
+        void'(rsp_addr[p].pop_front());
+      end
     end
   end
 
@@ -814,6 +812,7 @@ module tb_feed;
   task automatic reset_dut();
     rst_n = 1'b0;
     ctx_abort = '0;
+    bank_conflicts = 0;
     send_queue.delete();
     passes.delete();
     exp_slots.delete();
@@ -840,12 +839,10 @@ module tb_feed;
     foreach (tag_times[r, h, t]) tag_times[r][h][t] = -1;
     check_drains = 1;
     for (int c = 0; c < NUM_CTX; c++) poison_reports[c] = 0;
-    rsp_a_time.delete();
-    rsp_a_addr.delete();
-    rsp_b_time.delete();
-    rsp_b_addr.delete();
-    rsp_mx_time.delete();
-    rsp_mx_addr.delete();
+    for (int p = 0; p < SP_COUNT; p++) begin
+      rsp_time[p].delete();
+      rsp_addr[p].delete();
+    end
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
   endtask
@@ -864,14 +861,14 @@ module tb_feed;
     $display("  feeder: head %0d emit %0d chunk %0d gen %0d/%0d write %0d/%0d kill %b drain %0d",
              u_dut.ptr.head, u_dut.ptr.emit, u_dut.ptr.chunk, u_dut.ptr.gen_a,
              u_dut.ptr.gen_b, u_dut.ptr.write_a, u_dut.ptr.write_b, u_dut.ptr.kill,
-             u_dut.em.drain_active);
+             u_dut.u_emitter.em.drain_active);
     $display(
         "  fill A busy %0d complete %0d owner %0d, B busy %0d complete %0d owner %0d, rsp %0d/%0d",
         u_dut.u_xbuf_a.fill.busy, u_dut.u_xbuf_a.fill.complete, u_dut.u_xbuf_a.fill.owner,
         u_dut.u_xbuf_b.fill.busy, u_dut.u_xbuf_b.fill.complete, u_dut.u_xbuf_b.fill.owner,
         u_dut.rsp_a_valid, u_dut.rsp_b_valid);
     for (int i = 0; i < 4; i++)
-    $display("  entry %0d: seq %0d ctx %0d", i, u_dut.table_fixed[i].seq, u_dut.table_fixed[i].ctx);
+    $display("  entry %0d: seq %0d ctx %0d", i, u_dut.pass_entry[i].seq, u_dut.pass_entry[i].ctx);
   endfunction
 
   task automatic drain_out(input int limit);
@@ -936,9 +933,11 @@ module tb_feed;
   endfunction
 
   // Random mix of formats, orientations, edges and stalls
-  task automatic test_random(input string name, input int count, input int stall_pct);
+  task automatic test_random(input string name, input int count, input int stall_pct,
+                             input bit banks = 0);
     reset_dut();
     ready_pct = 100 - stall_pct;
+    bank_conflicts = banks;
     for (int i = 0; i < count; i++) begin
       queue_pass(random_pass(i, random_format(), random_k(), 0), 0);
     end
@@ -949,11 +948,14 @@ module tb_feed;
   // Back-to-back passes of one shape, utilization measured
   task automatic test_rate(input string name, input fmt_in_e fmt, input bit trans_a,
                            input bit trans_b, input int k_len, input int count,
-                           input real min_rate);
+                           input real min_rate, input bit banks = 0,
+                           input real min_busy_rate = 0.0);
     real rate;
     real busy_rate;
+    real busy_floor;
     reset_dut();
     ready_pct = 100;
+    bank_conflicts = banks;
     for (int i = 0; i < count; i++) begin
       pass_t p;
       p = random_pass(i, fmt, k_len, 0);
@@ -967,8 +969,9 @@ module tb_feed;
     busy_rate = real'(valid_slots) / real'(busy_cycles);
     $display("  %s: %0d slots in %0d cycles, %.3f of the peak, %.3f per busy cycle", name,
              valid_slots, last_valid - first_valid + 1, rate, busy_rate);
-    if (rate < min_rate || busy_rate < min_rate) begin
-      $display("  rate below %.2f", min_rate);
+    busy_floor = (min_busy_rate > min_rate) ? min_busy_rate : min_rate;
+    if (rate < min_rate || busy_rate < busy_floor) begin
+      $display("  rate below %.2f, or below %.2f per busy cycle", min_rate, busy_floor);
       mismatches++;
     end
     finish_test(name);
@@ -1203,7 +1206,6 @@ module tb_feed;
     U_POINTERS,
     U_EMITTER,
     U_TABLE,
-    U_TABLE_CHECK,
     U_WALK,
     U_PORT_CONTROL,
     U_REQUEST,
@@ -1232,16 +1234,17 @@ module tb_feed;
         u_dut.u_ptr.copy_r[copy][b] ^= 1'b1;
       end
       U_EMITTER: begin
-        b = $urandom_range($bits(u_dut.em) - 1);
-        u_dut.u_emit.copy_r[copy][b] ^= 1'b1;
+        b = $urandom_range($bits(u_dut.u_emitter.em) - 1);
+        u_dut.u_emitter.u_emit.copy_r[copy][b] ^= 1'b1;
       end
       U_TABLE: begin
-        b = $urandom_range($bits(u_dut.table_r[0]) - 1);
-        u_dut.table_r[index][b] ^= 1'b1;
-      end
-      U_TABLE_CHECK: begin
-        b = $urandom_range($bits(u_dut.table_check_r[0]) - 1);
-        u_dut.table_check_r[index][b] ^= 1'b1;
+        b = $urandom_range($bits(u_dut.pass_entry[0]) - 1);
+        case (index)
+          0: u_dut.g_table[0].u_entry.copy_r[copy][b] ^= 1'b1;
+          1: u_dut.g_table[1].u_entry.copy_r[copy][b] ^= 1'b1;
+          2: u_dut.g_table[2].u_entry.copy_r[copy][b] ^= 1'b1;
+          default: u_dut.g_table[3].u_entry.copy_r[copy][b] ^= 1'b1;
+        endcase
       end
       U_WALK: begin
         b = $urandom_range($bits(u_dut.u_gen_a.walk) - 1);
@@ -1256,16 +1259,16 @@ module tb_feed;
       U_REQUEST: begin
         case (copy)
           0: begin
-            b = $urandom_range($bits(u_dut.u_port_a.req_op_r) - 1);
-            u_dut.u_port_a.req_op_r[b] ^= 1'b1;
+            b = $urandom_range($bits(u_dut.u_port_a.req_op_r[0]) - 1);
+            u_dut.u_port_a.req_op_r[0][b] ^= 1'b1;
           end
           1: begin
-            b = $urandom_range($bits(u_dut.u_port_a.req_addr_r) - 1);
-            u_dut.u_port_a.req_addr_r[b] ^= 1'b1;
+            b = $urandom_range($bits(u_dut.u_port_a.req_addr_r[0]) - 1);
+            u_dut.u_port_a.req_addr_r[0][b] ^= 1'b1;
           end
           default: begin
-            b = $urandom_range($bits(u_dut.u_port_b.req_check_r) - 1);
-            u_dut.u_port_b.req_check_r[b] ^= 1'b1;
+            b = $urandom_range($bits(u_dut.u_port_b.req_check_r[0]) - 1);
+            u_dut.u_port_b.req_check_r[0][b] ^= 1'b1;
           end
         endcase
       end
@@ -1339,6 +1342,8 @@ module tb_feed;
 
     test_random("random_no_stalls", 40, 0);
     test_random("random_stalls", 40, 30);
+    test_random("random_banks", 40, 0, 1);
+    test_random("random_banks_stalls", 40, 20, 1);
     test_reset_in_traffic("reset_in_traffic");
     test_short("short_passes");
     test_rate("rate_int8_buffered", FMT_INT8, 0, 1, K_STEP, 8, 0.97);
@@ -1352,6 +1357,16 @@ module tb_feed;
     // A pass with A not transposed reads one line per row, so 32-cycle
     // passes are bound by the port once the array has more than 32 rows
     test_rate("rate_int8_32", FMT_INT8, 0, 1, 32, 24, 0.9 * 32.0 / real'((R > 32) ? R : 32));
+    // The same with the A, B and scale ports contending for banks, which
+    // must cost no more than 1 % of the peak inside the passes
+    test_rate("rate_int8_buffered_banks", FMT_INT8, 0, 1, K_STEP, 8, 0.97, 1, 0.99);
+    test_rate("rate_int8_direct_banks", FMT_INT8, 1, 0, K_STEP, 8, 0.97, 1, 0.99);
+    test_rate("rate_int8_a_direct_banks", FMT_INT8, 1, 1, K_STEP, 8, 0.97, 1, 0.99);
+    test_rate("rate_int8_b_direct_banks", FMT_INT8, 0, 0, K_STEP, 8, 0.97, 1, 0.99);
+    test_rate("rate_int4_buffered_banks", FMT_INT4, 0, 1, K_STEP, 8, 0.97, 1, 0.99);
+    test_rate("rate_int4_direct_banks", FMT_INT4, 1, 0, K_STEP, 8, 0.97, 1, 0.99);
+    test_rate("rate_int4_a_direct_banks", FMT_INT4, 1, 1, K_STEP, 8, 0.97, 1, 0.99);
+    test_rate("rate_int4_b_direct_banks", FMT_INT4, 0, 0, K_STEP, 8, 0.97, 1, 0.99);
     test_k_split("int8_k513", FMT_INT8, 513, 3);
     test_k_split("int8_k520", FMT_INT8, 520, 3);
     test_k_split("int4_k513", FMT_INT4, 513, 3);
@@ -1365,6 +1380,14 @@ module tb_feed;
       test_rate("rate_mxfp4_direct", FMT_MXFP4, 1, 0, K_STEP, 8, 0.97);
       test_rate("rate_mxfp4_buffered", FMT_MXFP4, 0, 1, K_STEP, 8, 0.97);
       test_rate("rate_mxfp4_b_direct", FMT_MXFP4, 0, 0, K_STEP, 8, 0.97);
+      test_rate("rate_e4m3_banks", FMT_E4M3, 0, 0, K_STEP, 8, 0.97, 1, 0.99);
+      test_rate("rate_e4m3_buffered_banks", FMT_E4M3, 0, 1, K_STEP, 8, 0.97, 1, 0.99);
+      test_rate("rate_e4m3_direct_banks", FMT_E4M3, 1, 0, K_STEP, 8, 0.97, 1, 0.99);
+      test_rate("rate_e4m3_a_direct_banks", FMT_E4M3, 1, 1, K_STEP, 8, 0.97, 1, 0.99);
+      test_rate("rate_mxfp4_banks", FMT_MXFP4, 1, 1, K_STEP, 8, 0.97, 1, 0.99);
+      test_rate("rate_mxfp4_direct_banks", FMT_MXFP4, 1, 0, K_STEP, 8, 0.97, 1, 0.99);
+      test_rate("rate_mxfp4_buffered_banks", FMT_MXFP4, 0, 1, K_STEP, 8, 0.97, 1, 0.99);
+      test_rate("rate_mxfp4_b_direct_banks", FMT_MXFP4, 0, 0, K_STEP, 8, 0.97, 1, 0.99);
       test_mx_blocks("mx_blocks_buffered", 0, 1);
       test_mx_blocks("mx_blocks_direct", 1, 0);
       test_mx_blocks("mx_blocks_a_direct", 1, 1);
