@@ -65,8 +65,8 @@ module abx_feed
 
   // Pass table, filled in order and emptied by the emitter
   entry_t                           entry_in;
-  entry_t                           entry_nxt        [PASS_SLOTS];
-  entry_t                           pass_entry       [PASS_SLOTS];
+  entry_t                           entry_nxt         [PASS_SLOTS];
+  entry_t                           pass_entry        [PASS_SLOTS];
   ptr_t                             ptr_nxt;
   ptr_t                             ptr;
   logic                             pass_take;
@@ -146,13 +146,13 @@ module abx_feed
   ctx_t                             poison_ctx;
   logic                             err_valid_r;
   job_err_t                         err_r;
-  logic       [    TAIL_W-1:0]      tail_r           [   NUM_CTX];
+  logic       [    TAIL_W-1:0]      tail_r            [   NUM_CTX];
 
   // Views of every table entry for the A and B operands
-  gen_view_t                        gen_view_a       [PASS_SLOTS];
-  gen_view_t                        gen_view_b       [PASS_SLOTS];
-  fill_view_t                       fill_view_a      [PASS_SLOTS];
-  fill_view_t                       fill_view_b      [PASS_SLOTS];
+  gen_view_t                        gen_view_a        [PASS_SLOTS];
+  gen_view_t                        gen_view_b        [PASS_SLOTS];
+  fill_view_t                       fill_view_a       [PASS_SLOTS];
+  fill_view_t                       fill_view_b       [PASS_SLOTS];
 
   always_comb begin
     for (int i = 0; i < PASS_SLOTS; i++) begin
@@ -181,8 +181,8 @@ module abx_feed
       fill_view_a[i].buffered = !pass_entry[i].trans_a;
       fill_view_a[i].k_len = pass_entry[i].k_len;
       fill_view_a[i].count = LANE_COUNT_W'(pass_entry[i].rows);
-      fill_view_a[i].elem_offset = is_pair(pass_entry[i].fmt) ? SLOT_W'(gen_view_a[i].tile[SLOT_W-1:1]) :
-          gen_view_a[i].tile[SLOT_W-1:0];
+      fill_view_a[i].elem_offset = is_pair(pass_entry[i].fmt) ?
+          SLOT_W'(gen_view_a[i].tile[SLOT_W-1:1]) : gen_view_a[i].tile[SLOT_W-1:0];
       fill_view_a[i].scale_offset = gen_view_a[i].tile[SLOT_W-1:0];
 
       fill_view_b[i].kill = ptr.kill[i];
@@ -190,8 +190,8 @@ module abx_feed
       fill_view_b[i].buffered = pass_entry[i].trans_b;
       fill_view_b[i].k_len = pass_entry[i].k_len;
       fill_view_b[i].count = LANE_COUNT_W'(pass_entry[i].cols);
-      fill_view_b[i].elem_offset = is_pair(pass_entry[i].fmt) ? SLOT_W'(gen_view_b[i].tile[SLOT_W-1:1]) :
-          gen_view_b[i].tile[SLOT_W-1:0];
+      fill_view_b[i].elem_offset = is_pair(pass_entry[i].fmt) ?
+          SLOT_W'(gen_view_b[i].tile[SLOT_W-1:1]) : gen_view_b[i].tile[SLOT_W-1:0];
       fill_view_b[i].scale_offset = gen_view_b[i].tile[SLOT_W-1:0];
     end
   end
@@ -321,32 +321,32 @@ module abx_feed
   abx_feed_xbuf #(
       .LANES(ARRAY_ROWS)
   ) u_xbuf_a (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_rsp_valid     (rsp_a_valid),
-      .i_rsp           (rsp_a),
-      .i_view          (fill_view_a[rsp_a.op.tidx]),
-      .o_rsp_pop       (rsp_a_pop),
-      .o_pass_end      (write_a_end),
-      .o_poison        (poison_a),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rsp_valid      (rsp_a_valid),
+      .i_rsp            (rsp_a),
+      .i_view           (fill_view_a[rsp_a.op.tidx]),
+      .o_rsp_pop        (rsp_a_pop),
+      .o_pass_end       (write_a_end),
+      .o_poison         (poison_a),
       .i_scale_rsp_valid(rsp_mx_valid && rsp_mx.op.side == SIDE_A),
-      .i_scale_rsp     (rsp_mx),
-      .i_scale_view    (fill_view_a[rsp_mx.op.tidx]),
-      .o_scale_rsp_pop (scale_a_pop),
-      .o_scale_pass_end(write_scale_a_end),
-      .o_scale_poison  (poison_scale_a),
-      .o_fill_complete (fill_a_complete),
-      .o_fill_owner    (fill_a_owner),
-      .o_scale_complete(scale_a_complete),
-      .o_scale_owner   (scale_a_owner),
-      .i_transfer      (transfer),
-      .i_transfer_scale(transfer_scale),
-      .i_discard       (skip),
-      .i_discard_idx   (emit_idx),
-      .i_shift         (emit),
-      .i_scale_shift   (scale_shift),
-      .o_slot          (slot_a),
-      .o_scale         (scale_a)
+      .i_scale_rsp      (rsp_mx),
+      .i_scale_view     (fill_view_a[rsp_mx.op.tidx]),
+      .o_scale_rsp_pop  (scale_a_pop),
+      .o_scale_pass_end (write_scale_a_end),
+      .o_scale_poison   (poison_scale_a),
+      .o_fill_complete  (fill_a_complete),
+      .o_fill_owner     (fill_a_owner),
+      .o_scale_complete (scale_a_complete),
+      .o_scale_owner    (scale_a_owner),
+      .i_transfer       (transfer),
+      .i_transfer_scale (transfer_scale),
+      .i_discard        (skip),
+      .i_discard_idx    (emit_idx),
+      .i_shift          (emit),
+      .i_scale_shift    (scale_shift),
+      .o_slot           (slot_a),
+      .o_scale          (scale_a)
   );
 
   // Line requests for B, the same machinery with the B view
@@ -392,32 +392,32 @@ module abx_feed
   abx_feed_xbuf #(
       .LANES(ARRAY_COLS)
   ) u_xbuf_b (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_rsp_valid     (rsp_b_valid),
-      .i_rsp           (rsp_b),
-      .i_view          (fill_view_b[rsp_b.op.tidx]),
-      .o_rsp_pop       (rsp_b_pop),
-      .o_pass_end      (write_b_end),
-      .o_poison        (poison_b),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rsp_valid      (rsp_b_valid),
+      .i_rsp            (rsp_b),
+      .i_view           (fill_view_b[rsp_b.op.tidx]),
+      .o_rsp_pop        (rsp_b_pop),
+      .o_pass_end       (write_b_end),
+      .o_poison         (poison_b),
       .i_scale_rsp_valid(rsp_mx_valid && rsp_mx.op.side == SIDE_B),
-      .i_scale_rsp     (rsp_mx),
-      .i_scale_view    (fill_view_b[rsp_mx.op.tidx]),
-      .o_scale_rsp_pop (scale_b_pop),
-      .o_scale_pass_end(write_scale_b_end),
-      .o_scale_poison  (poison_scale_b),
-      .o_fill_complete (fill_b_complete),
-      .o_fill_owner    (fill_b_owner),
-      .o_scale_complete(scale_b_complete),
-      .o_scale_owner   (scale_b_owner),
-      .i_transfer      (transfer),
-      .i_transfer_scale(transfer_scale),
-      .i_discard       (skip),
-      .i_discard_idx   (emit_idx),
-      .i_shift         (emit),
-      .i_scale_shift   (scale_shift),
-      .o_slot          (slot_b),
-      .o_scale         (scale_b)
+      .i_scale_rsp      (rsp_mx),
+      .i_scale_view     (fill_view_b[rsp_mx.op.tidx]),
+      .o_scale_rsp_pop  (scale_b_pop),
+      .o_scale_pass_end (write_scale_b_end),
+      .o_scale_poison   (poison_scale_b),
+      .o_fill_complete  (fill_b_complete),
+      .o_fill_owner     (fill_b_owner),
+      .o_scale_complete (scale_b_complete),
+      .o_scale_owner    (scale_b_owner),
+      .i_transfer       (transfer),
+      .i_transfer_scale (transfer_scale),
+      .i_discard        (skip),
+      .i_discard_idx    (emit_idx),
+      .i_shift          (emit),
+      .i_scale_shift    (scale_shift),
+      .o_slot           (slot_b),
+      .o_scale          (scale_b)
   );
 
   // Scale lines of MXFP4 passes on their own port, all of a pass's A lines
@@ -490,7 +490,7 @@ module abx_feed
     );
 
     // Hand each line to its side's buffer
-    assign rsp_mx_pop = rsp_mx.op.side == SIDE_A ? scale_a_pop : scale_b_pop;
+    assign rsp_mx_pop  = rsp_mx.op.side == SIDE_A ? scale_a_pop : scale_b_pop;
 
     // A pass starts once both scale writers are past it
     assign scales_past = ptr.write_scale_a != ptr.emit && ptr.write_scale_b != ptr.emit;

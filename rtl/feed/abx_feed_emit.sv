@@ -10,52 +10,52 @@ module abx_feed_emit
     input logic i_rst_n,
 
     // Pass at the emit pointer
-    input  logic                      i_pass_valid,
-    input  logic     [PASS_IDX_W-1:0] i_pass_idx,
-    input  entry_t                    i_entry,
-    input  logic                      i_kill,
-    input  logic     [   CHUNK_W-1:0] i_chunk,
-    input  logic                      i_writers_past,
-    input  logic                      i_scales_past,
-    input  logic     [   NUM_CTX-1:0] i_ctx_abort,
+    input logic                    i_pass_valid,
+    input logic   [PASS_IDX_W-1:0] i_pass_idx,
+    input entry_t                  i_entry,
+    input logic                    i_kill,
+    input logic   [   CHUNK_W-1:0] i_chunk,
+    input logic                    i_writers_past,
+    input logic                    i_scales_past,
+    input logic   [   NUM_CTX-1:0] i_ctx_abort,
 
     // Fill state of the transpose buffers
-    input  logic                      i_fill_a_complete,
-    input  logic     [PASS_IDX_W-1:0] i_fill_a_owner,
-    input  logic                      i_fill_b_complete,
-    input  logic     [PASS_IDX_W-1:0] i_fill_b_owner,
-    input  logic                      i_scale_a_complete,
-    input  logic     [PASS_IDX_W-1:0] i_scale_a_owner,
-    input  logic                      i_scale_b_complete,
-    input  logic     [PASS_IDX_W-1:0] i_scale_b_owner,
+    input logic                  i_fill_a_complete,
+    input logic [PASS_IDX_W-1:0] i_fill_a_owner,
+    input logic                  i_fill_b_complete,
+    input logic [PASS_IDX_W-1:0] i_fill_b_owner,
+    input logic                  i_scale_a_complete,
+    input logic [PASS_IDX_W-1:0] i_scale_a_owner,
+    input logic                  i_scale_b_complete,
+    input logic [PASS_IDX_W-1:0] i_scale_b_owner,
 
     // Buffer control
-    output logic                      o_transfer,
-    output logic                      o_transfer_scale,
-    output logic                      o_skip,
-    output logic                      o_pass_done,
-    output logic                      o_shift,
-    output logic                      o_scale_shift,
+    output logic o_transfer,
+    output logic o_transfer_scale,
+    output logic o_skip,
+    output logic o_pass_done,
+    output logic o_shift,
+    output logic o_scale_shift,
 
     // Slot at the head of each drain buffer
-    input  logic [ARRAY_ROWS-1:0][8:0] i_slot_a,
-    input  logic [ARRAY_COLS-1:0][8:0] i_slot_b,
-    input  logic [ARRAY_ROWS-1:0][7:0] i_scale_a,
-    input  logic [ARRAY_COLS-1:0][7:0] i_scale_b,
+    input logic [ARRAY_ROWS-1:0][8:0] i_slot_a,
+    input logic [ARRAY_COLS-1:0][8:0] i_slot_b,
+    input logic [ARRAY_ROWS-1:0][7:0] i_scale_a,
+    input logic [ARRAY_COLS-1:0][7:0] i_scale_b,
 
     // Slot stage towards the skew, and the MX side channel
-    output op_ctrl_t                   o_ctrl,
-    output logic [ARRAY_ROWS-1:0][8:0] o_a,
-    output logic [ARRAY_COLS-1:0][8:0] o_b,
-    output logic                       o_mx_valid,
-    output mx_blk_t                    o_mx,
+    output op_ctrl_t                       o_ctrl,
+    output logic     [ARRAY_ROWS-1:0][8:0] o_a,
+    output logic     [ARRAY_COLS-1:0][8:0] o_b,
+    output logic                           o_mx_valid,
+    output mx_blk_t                        o_mx,
 
     // Dropped passes, busy and the context in the drain half
-    output logic                      o_skip_valid,
-    output logic     [PASS_SEQ_W-1:0] o_skip_seq,
-    output logic                      o_busy,
-    output logic                      o_drain_active,
-    output ctx_t                      o_drain_ctx
+    output logic                  o_skip_valid,
+    output logic [PASS_SEQ_W-1:0] o_skip_seq,
+    output logic                  o_busy,
+    output logic                  o_drain_active,
+    output ctx_t                  o_drain_ctx
 );
 
   // Emitter state, triplicated as well
@@ -82,42 +82,42 @@ module abx_feed_emit
 
   localparam emit_t EMIT_RESET = emit_reset();
 
-  fmt_in_e                          emit_fmt;
-  ctx_t                             emit_ctx;
-  logic                             emit_mx;
-  logic       [   CHUNK_W-1:0]      emit_chunk_final;
-  logic       [   KSTEP_W-1:0]      emit_slots;
-  logic       [    SLOT_W-1:0]      emit_slots_less;
-  logic                             chunk_ready;
-  logic                             transfer;
-  logic                             transfer_scale;
-  logic                             skip;
-  emit_t                            em_nxt;
-  emit_t                            em;
-  logic                             fp;
-  logic                             mx;
-  logic                             slot_pass_last;
-  logic                             slot_block_first;
-  logic                             slot_block_last;
-  logic                             slot_first;
-  logic                             slot_last;
-  logic                             span_met;
-  logic                             emit;
-  logic                             chunk_end;
-  logic                             busy_r;
+  fmt_in_e                        emit_fmt;
+  ctx_t                           emit_ctx;
+  logic                           emit_mx;
+  logic     [   CHUNK_W-1:0]      emit_chunk_final;
+  logic     [   KSTEP_W-1:0]      emit_slots;
+  logic     [    SLOT_W-1:0]      emit_slots_less;
+  logic                           chunk_ready;
+  logic                           transfer;
+  logic                           transfer_scale;
+  logic                           skip;
+  emit_t                          em_nxt;
+  emit_t                          em;
+  logic                           fp;
+  logic                           mx;
+  logic                           slot_pass_last;
+  logic                           slot_block_first;
+  logic                           slot_block_last;
+  logic                           slot_first;
+  logic                           slot_last;
+  logic                           span_met;
+  logic                           emit;
+  logic                           chunk_end;
+  logic                           busy_r;
 
   // Slot stage
-  op_ctrl_t                         ctrl_nxt;
-  op_ctrl_t                         ctrl_r;
-  logic       [ARRAY_ROWS-1:0][8:0] a_nxt;
-  logic       [ARRAY_COLS-1:0][8:0] b_nxt;
-  logic       [ARRAY_ROWS-1:0][8:0] a_r;
-  logic       [ARRAY_COLS-1:0][8:0] b_r;
-  logic       [ARRAY_ROWS-1:0]      nan_a_now;
-  logic       [ARRAY_COLS-1:0]      nan_b_now;
+  op_ctrl_t                       ctrl_nxt;
+  op_ctrl_t                       ctrl_r;
+  logic     [ARRAY_ROWS-1:0][8:0] a_nxt;
+  logic     [ARRAY_COLS-1:0][8:0] b_nxt;
+  logic     [ARRAY_ROWS-1:0][8:0] a_r;
+  logic     [ARRAY_COLS-1:0][8:0] b_r;
+  logic     [ARRAY_ROWS-1:0]      nan_a_now;
+  logic     [ARRAY_COLS-1:0]      nan_b_now;
 
   // The operand fields are for the generators and buffers
-  logic unused;
+  logic                           unused;
   assign unused = ^{i_entry.trans_a, i_entry.trans_b, i_entry.a_base, i_entry.b_base,
                     i_entry.mx_a_base, i_entry.mx_b_base, i_entry.tile_m, i_entry.tile_n,
                     i_entry.rows, i_entry.cols};

@@ -62,57 +62,57 @@ module abx_feed_port
     logic                   head_valid;
   } ctl_t;
 
-  ctl_t                         ctl_nxt;
-  ctl_t                         ctl;
-  logic                         issue;
-  logic                         take;
-  logic                         swap;
-  logic                         sel;
-  logic                         sel_valid;
-  logic       [REQ_SLOTS-1:0]   kept;
-  logic       [REQ_SLOTS-1:0]   kept_last;
-  logic       [REQ_SLOTS-1:0]   kept_pass_end;
-  logic       [REQ_SLOTS-1:0]   kept_end;
-  logic                         load_slot;
-  logic       [REQ_SLOTS-1:0]   load;
+  ctl_t                          ctl_nxt;
+  ctl_t                          ctl;
+  logic                          issue;
+  logic                          take;
+  logic                          swap;
+  logic                          sel;
+  logic                          sel_valid;
+  logic       [   REQ_SLOTS-1:0] kept;
+  logic       [   REQ_SLOTS-1:0] kept_last;
+  logic       [   REQ_SLOTS-1:0] kept_pass_end;
+  logic       [   REQ_SLOTS-1:0] kept_end;
+  logic                          load_slot;
+  logic       [   REQ_SLOTS-1:0] load;
 
   // Request window with check bits over each request. The control copy
   // of the last and pass end flags wins over the stored ones, because the
   // flags move to the older line when a chunk's last line passes it. The
   // bank is a hint that only picks the order, so it has no check bits.
-  op_t                          req_op_r    [REQ_SLOTS];
-  line_addr_t                   req_addr_r  [REQ_SLOTS];
-  logic       [ REQ_CHECK_W-1:0] req_check_r [REQ_SLOTS];
-  bank_t                        bank_hint_r [REQ_SLOTS];
+  op_t                           req_op_r      [  REQ_SLOTS];
+  line_addr_t                    req_addr_r    [  REQ_SLOTS];
+  logic       [ REQ_CHECK_W-1:0] req_check_r   [  REQ_SLOTS];
+  bank_t                         bank_hint_r   [  REQ_SLOTS];
   logic       [ REQ_CHECK_W-1:0] req_check_in;
-  op_t                          tag_out;
+  op_t                           tag_out;
   logic       [  OP_CHECK_W-1:0] tag_check;
-  op_t                          req_op_fixed  [REQ_SLOTS];
-  line_addr_t                   req_addr_fixed[REQ_SLOTS];
-  line_addr_t                   req_addr;
+  op_t                           req_op_fixed  [  REQ_SLOTS];
+  line_addr_t                    req_addr_fixed[  REQ_SLOTS];
+  line_addr_t                    req_addr;
 
   // Read pipe
-  op_t                          pipe_op_r   [SPAD_RD_LAT];
-  logic       [  OP_CHECK_W-1:0] pipe_check_r[SPAD_RD_LAT];
-  logic                         arrive;
-  op_t                          arrive_op;
-  rsp_t                         arrive_rsp;
-  logic                         fifo_push;
-  logic                         fifo_ready;
-  logic                         fifo_valid;
-  logic                         fifo_pop;
+  op_t                           pipe_op_r     [SPAD_RD_LAT];
+  logic       [  OP_CHECK_W-1:0] pipe_check_r  [SPAD_RD_LAT];
+  logic                          arrive;
+  op_t                           arrive_op;
+  rsp_t                          arrive_rsp;
+  logic                          fifo_push;
+  logic                          fifo_ready;
+  logic                          fifo_valid;
+  logic                          fifo_pop;
   logic       [FIFO_COUNT_W-1:0] fifo_count;
-  rsp_t                         fifo_rsp;
+  rsp_t                          fifo_rsp;
 
   // Head register, its tag corrected on the way in and voted
-  logic                         head_load;
-  rsp_t                         head_in;
-  op_t                          head_op_in;
-  op_t                          head_op_nxt;
-  op_t                          head_op;
-  logic                         head_poison_r;
-  logic       [ LINE_BYTES-1:0] head_parity_r;
-  line_t                        head_data_r;
+  logic                          head_load;
+  rsp_t                          head_in;
+  op_t                           head_op_in;
+  op_t                           head_op_nxt;
+  op_t                           head_op;
+  logic                          head_poison_r;
+  logic       [  LINE_BYTES-1:0] head_parity_r;
+  line_t                         head_data_r;
 
   // Encode the request as it is taken
   abx_feed_ecc_enc #(
@@ -273,7 +273,7 @@ module abx_feed_port
       .o_data (arrive_op)
   );
 
-  assign arrive    = ctl.pipe_valid[SPAD_RD_LAT-1];
+  assign arrive = ctl.pipe_valid[SPAD_RD_LAT-1];
 
   // Add byte parity to the line and keep the raw tag with its check bits
   always_comb begin
@@ -351,11 +351,11 @@ module abx_feed_port
   assign o_rsp_valid = ctl.head_valid;
 
   always_comb begin
-    o_rsp          = '0;
-    o_rsp.op       = head_op;
-    o_rsp.poison   = head_poison_r;
-    o_rsp.parity   = head_parity_r;
-    o_rsp.data     = head_data_r;
+    o_rsp        = '0;
+    o_rsp.op     = head_op;
+    o_rsp.poison = head_poison_r;
+    o_rsp.parity = head_parity_r;
+    o_rsp.data   = head_data_r;
   end
 
 `ifndef SYNTHESIS
