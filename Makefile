@@ -137,6 +137,61 @@ sta:
 	@grep "^sta: whole design worst" $(SYN_OUT)/timing/top.log || true
 	@python3 syn/report.py $(SYN_OUT) $(STA_MODELS) $(STA_BLOCKS)
 
+# Layout of each unit with the OpenROAD flow on ASAP7, outside CI. Every unit
+# is laid out alone at the sizes of the layout build (ABX_BUILD_PNR in the
+# parameter package) from one config and one SDC, then pnr-check reads the
+# reports. PNR_UNITS picks units, PNR_CORES sets the flow's threads.
+PNR_UNITS ?= $(SYN_UNITS)
+PNR_CORES ?= $(shell nproc)
+PNR_OUT   := $(abspath $(BUILD_DIR))/pnr
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+             WORK_HOME=$(PNR_OUT) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-check gl
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
+	@mkdir -p $(PNR_OUT)
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(PNR_FLOW) UNIT=$$unit finish > $(PNR_OUT)/$$unit.log 2>&1 \
+	    || { tail -5 $(PNR_OUT)/$$unit.log; echo "pnr: $$unit flow failed"; continue; }; \
+	  rm -f $(PNR_OUT)/reports/asap7/abx/$$unit/abx_pnr.rpt; \
+	  $(PNR_FLOW) UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/pnr/report.tcl RUN_LOG_NAME_STEM=abx_report \
+	    >> $(PNR_OUT)/$$unit.log 2>&1 || echo "pnr: $$unit report failed"; \
+	done
+	@$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	@python3 pnr/check.py $(PNR_OUT) $(PNR_UNITS)
+
+# Gate-level check of the small build's synthesized netlist in Icarus with the
+# platform's cell models: reset from the unknown state, then one INT8 job
+# against the reference model
+GL_BUILD := small
+GL_OUT   := $(BUILD_DIR)/gl
+GL_SYN   := $(BUILD_DIR)/synth/$(GL_BUILD)
+GL_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+            $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+IVERILOG ?= iverilog
+VVP      ?= vvp
+
+gl:
+	@test -n "$(FLOW_HOME)" || { echo "gl: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
+	@$(MAKE) --no-print-directory BUILD=$(GL_BUILD) $(foreach part,$(SYN_PARTS),$(GL_SYN)/parts/$(part).v)
+	@cat $(foreach part,$(SYN_PARTS),$(GL_SYN)/parts/$(part).v) > $(GL_SYN)/abx_top.v
+	@mkdir -p $(GL_OUT)
+	@echo "gl: job image from the reference model"
+	@gcc -std=c99 -O2 -Wall -Wextra -pedantic -Werror -Idv/model dv/gl/abx_gl_job.c \
+	  dv/model/abx_model.c dv/model/abx_model_job.c -lm -o $(GL_OUT)/abx_gl_job
+	@$(GL_OUT)/abx_gl_job $(GL_OUT)/image.hex $(GL_OUT)/expect.hex $(GL_OUT)/checks.txt
+	@echo "gl: icarus build of the $(GL_BUILD) netlist"
+	@$(IVERILOG) -g2012 -o $(GL_OUT)/abx_gl_tb.vvp -s abx_gl_tb dv/gl/abx_gl_tb.sv dv/gl/abx_gl_macros.v \
+	  $(GL_SYN)/abx_top.v $(GL_CELLS) > $(GL_OUT)/build.log 2>&1 || { tail -20 $(GL_OUT)/build.log; exit 1; }
+	@echo "gl: running"
+	@$(VVP) -n $(GL_OUT)/abx_gl_tb.vvp +image=$(GL_OUT)/image.hex +checks=$(GL_OUT)/checks.txt \
+	  | tee $(GL_OUT)/run.log
+	@grep -q "^PASS abx_gl_tb" $(GL_OUT)/run.log
+
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
 # concurrent assertions. Run with -j 3 to take the tasks in parallel.
 FV_TASKS := abx_fv_cmpl_queue.prove abx_fv_ras.prove abx_fv_walk.prove

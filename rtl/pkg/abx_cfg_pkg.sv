@@ -17,6 +17,21 @@ package abx_cfg_pkg;
   localparam int unsigned NUM_QUEUES = 2;
   localparam bit FP_ENABLE = 1'b1;
   localparam int unsigned POST_LANES = 4;
+`elsif ABX_BUILD_PNR
+  // Layout build: each unit is laid out alone at these sizes to keep a run near
+  // 30,000 cells. It is no shipped build and no test selects it.
+  localparam string BUILD_NAME = "pnr";
+  localparam int unsigned BUILD_ID = 2;
+  localparam int unsigned ARRAY_ROWS = 4;
+  localparam int unsigned ARRAY_COLS = 8;
+  localparam int unsigned SUPER_M = 32;
+  localparam int unsigned SUPER_N = 32;
+  localparam int unsigned K_STEP = 64;
+  localparam int unsigned SPAD_BYTES = 32 * 1024;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned NUM_QUEUES = 2;
+  localparam bit FP_ENABLE = 1'b1;
+  localparam int unsigned POST_LANES = 2;
 `elsif ABX_BUILD_EDGE
   localparam string BUILD_NAME = "edge";
   localparam int unsigned BUILD_ID = 1;
@@ -77,6 +92,8 @@ package abx_cfg_pkg;
 
   // Sizes common to every build
 `ifdef ABX_BUILD_FV
+  localparam int unsigned NUM_CTX = 2;
+`elsif ABX_BUILD_PNR
   localparam int unsigned NUM_CTX = 2;
 `else
   localparam int unsigned NUM_CTX = 8;
