@@ -367,7 +367,8 @@ module abx_gl_tb;
     ) == 2) begin
       checked++;
       if (mem[address] !== 8'(value)) begin
-        if (wrong < 10) $display("gl: byte %h is %h, model %h", address, mem[address], value);
+        if (wrong < 10)
+          $display("gl: byte %04h is %02h, model %02h", address[15:0], mem[address], value[7:0]);
         wrong++;
       end
     end
