@@ -122,6 +122,9 @@ def check_unit(work, unit):
     missing, ports = port_delays(result_dir)
     if missing != 0:
         misses.append(f"{missing} missing port delays over {ports} port bits")
+    unconstrained = read(report_dir / "abx_check_setup.rpt").strip()
+    if unconstrained:
+        misses.append("check_setup reports ports without delays")
     seconds, peak = run_figures(log_dir)
 
     row = [unit, f"{cells:,}", str(macros)]
