@@ -73,7 +73,7 @@ SYN_PARTS := shared top $(addprefix abx_,$(SYN_UNITS))
 SYN_SOURCES := $(shell cat rtl/abx_common.f) syn/synth.tcl syn/asap7.tcl syn/abx_ram_sp.sv \
                syn/abx_ram_1r1w.sv syn/abx_ram_lib.txt syn/abx_ram_map.v
 
-.PHONY: sta
+.PHONY: sta sta-none sta-top
 synth: $(foreach part,$(SYN_PARTS),$(SYN_OUT)/parts/$(part).v)
 	@cat $^ > $(SYN_OUT)/abx_top.v
 	@for unit in $(SYN_UNITS); do echo "u_$$unit abx_$$unit"; done > $(SYN_OUT)/units.txt
@@ -86,56 +86,57 @@ $(SYN_OUT)/parts/%.v: $(SYN_SOURCES)
 	@ABX_BUILD=$(BUILD) ABX_OUT=$(SYN_OUT) ABX_PART=$* ABX_UNITS="$(addprefix abx_,$(SYN_UNITS))" \
 	  FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(@D)/$*.log -c syn/synth.tcl
 
-# Time the units of an existing netlist (UNITS="u_seq u_post" for some, or a
-# module timed alone such as abx_acc_lane). A unit whose run fails is
-# reported as not timed, and the table then fails.
-# The MAC cell and the check cell are timed on their own first, and the array
-# takes their timing models, because the flat array does not fit in memory.
-STA_MODELS      := abx_array_cell abx_array_chk
-STA_MODEL_UNITS := u_array
-# Repeated blocks of the units too large to time whole, each timed alone
-STA_BLOCKS      := abx_acc_lane abx_post_lane abx_feed_port abx_spad_rsp
-empty :=
-space := $(empty) $(empty)
+# Time an existing netlist at the slow corner, BUILD=server|edge. Each
+# repeated module (every plain module of the shared part) is buffered and
+# timed alone and leaves a timing model. Each unit is then buffered and timed
+# whole, with the repeated modules inside it as their models and the port
+# delays of the constraints at its boundary. Last, the buffered units are
+# timed together with the port delays at the top ports only. A run that fails
+# leaves its unit not timed, and the table then fails. UNITS="u_seq
+# abx_acc_lane top" picks some runs and reuses the models already written.
+# STA_JOBS runs that many units side by side.
+STA_JOBS   ?= 1
+STA_BLOCKS  = $(shell sed -n 's/^module \(abx_[a-z0-9_]*\)[^a-z0-9_].*/\1/p' $(SYN_OUT)/parts/shared.v 2>/dev/null)
+STA_UNITS   = $(addprefix u_,$(SYN_UNITS))
+sta_pick    = $(if $(UNITS),$(filter $(UNITS),$(1)),$(1))
+STA_RUN     = ABX_OUT=$(SYN_OUT) FLOW_HOME=$(FLOW_HOME) $(OPENROAD) -no_splash -exit syn/sta.tcl
+
 sta:
 	@test -n "$(FLOW_HOME)" || { echo "sta: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
+	@test -n "$(STA_BLOCKS)" || { echo "sta: no shared part in $(SYN_OUT)/parts"; exit 1; }
 	@mkdir -p $(SYN_OUT)/timing
-	@for module in $(STA_MODELS); do \
-	  case " $(or $(UNITS),$(STA_MODEL_UNITS)) " in *" $(STA_MODEL_UNITS) "*|*" $$module "*) ;; *) continue ;; esac; \
-	  echo "sta: $(BUILD) $$module"; \
-	  rm -f $(SYN_OUT)/timing/$$module.txt $(SYN_OUT)/timing/$$module.lib; \
-	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$module ABX_MODULE=$$module ABX_MODEL=1 FLOW_HOME=$(FLOW_HOME) \
-	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$module.log 2>&1 \
-	    || { tail -5 $(SYN_OUT)/timing/$$module.log; rm -f $(SYN_OUT)/timing/$$module.txt; }; \
-	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$module.log || true; \
-	done
-	@for module in $(STA_BLOCKS); do \
-	  case " $(or $(UNITS),$(STA_BLOCKS)) " in *" $$module "*) ;; *) continue ;; esac; \
-	  echo "sta: $(BUILD) $$module"; \
-	  rm -f $(SYN_OUT)/timing/$$module.txt; \
-	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$module ABX_MODULE=$$module FLOW_HOME=$(FLOW_HOME) \
-	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$module.log 2>&1 \
-	    || { tail -5 $(SYN_OUT)/timing/$$module.log; rm -f $(SYN_OUT)/timing/$$module.txt; }; \
-	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$module.log || true; \
-	done
-	@awk '/^module ($(subst $(space),|,$(STA_MODELS)))\(/ { skip = 1 } !skip { print } /^endmodule/ { skip = 0 }' \
-	  $(SYN_OUT)/abx_top.v > $(SYN_OUT)/timing/abx_top_models.v
-	@while read unit module; do \
-	  case " $(or $(UNITS),$$unit) " in *" $$unit "*) ;; *) continue ;; esac; \
-	  case " $(STA_MODEL_UNITS) " in *" $$unit "*) models="$(STA_MODELS)" ;; *) models= ;; esac; \
-	  echo "sta: $(BUILD) $$unit"; \
-	  rm -f $(SYN_OUT)/timing/$$unit.txt; \
-	  ABX_OUT=$(SYN_OUT) ABX_UNIT=$$unit ABX_MODULE=$$module ABX_MODELS="$$models" FLOW_HOME=$(FLOW_HOME) \
-	    $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYN_OUT)/timing/$$unit.log 2>&1 \
-	    || { tail -5 $(SYN_OUT)/timing/$$unit.log; rm -f $(SYN_OUT)/timing/$$unit.txt; }; \
-	  grep "^sta: .* worst slack" $(SYN_OUT)/timing/$$unit.log || true; \
-	done < $(SYN_OUT)/units.txt
+	@$(MAKE) --no-print-directory -j $(STA_JOBS) BUILD=$(BUILD) sta-none \
+	  $(addprefix sta-block-,$(call sta_pick,$(STA_BLOCKS)))
+	@$(MAKE) --no-print-directory -j $(STA_JOBS) BUILD=$(BUILD) sta-none \
+	  $(addprefix sta-unit-,$(call sta_pick,$(STA_UNITS)))
+	@$(if $(call sta_pick,top),$(MAKE) --no-print-directory BUILD=$(BUILD) sta-top)
+	@python3 syn/report.py $(SYN_OUT) $(STA_BLOCKS)
+
+sta-none:
+	@true
+
+sta-block-%:
+	@echo "sta: $(BUILD) $*"
+	@rm -f $(SYN_OUT)/timing/$*.txt $(SYN_OUT)/timing/$*.lib
+	@ABX_UNIT=$* ABX_MODULE=$* ABX_NETLIST=$(SYN_OUT)/parts/shared.v ABX_MODEL=1 \
+	  $(STA_RUN) > $(SYN_OUT)/timing/$*.log 2>&1 \
+	  || { tail -5 $(SYN_OUT)/timing/$*.log; rm -f $(SYN_OUT)/timing/$*.txt $(SYN_OUT)/timing/$*.lib; }
+	@grep "^sta: .* worst slack" $(SYN_OUT)/timing/$*.log || true
+
+sta-unit-%:
+	@echo "sta: $(BUILD) $*"
+	@rm -f $(SYN_OUT)/timing/$*.txt $(SYN_OUT)/timing/$*.v
+	@ABX_UNIT=$* ABX_MODULE=abx_$(*:u_%=%) ABX_NETLIST=$(SYN_OUT)/parts/abx_$(*:u_%=%).v \
+	  ABX_MODELS="$(STA_BLOCKS)" $(STA_RUN) > $(SYN_OUT)/timing/$*.log 2>&1 \
+	  || { tail -5 $(SYN_OUT)/timing/$*.log; rm -f $(SYN_OUT)/timing/$*.txt $(SYN_OUT)/timing/$*.v; }
+	@grep "^sta: .* worst slack" $(SYN_OUT)/timing/$*.log || true
+
+sta-top:
 	@echo "sta: $(BUILD) whole design"
 	@rm -f $(SYN_OUT)/timing/top.txt
-	@ABX_OUT=$(SYN_OUT) ABX_MODELS="$(STA_MODELS)" FLOW_HOME=$(FLOW_HOME) $(STA) -no_splash -exit syn/sta_top.tcl > $(SYN_OUT)/timing/top.log 2>&1 \
-	  || { tail -5 $(SYN_OUT)/timing/top.log; rm -f $(SYN_OUT)/timing/top.txt; }
+	@ABX_OUT=$(SYN_OUT) ABX_MODELS="$(STA_BLOCKS)" $(STA) -no_splash -exit syn/sta_top.tcl \
+	  > $(SYN_OUT)/timing/top.log 2>&1 || { tail -5 $(SYN_OUT)/timing/top.log; rm -f $(SYN_OUT)/timing/top.txt; }
 	@grep "^sta: whole design worst" $(SYN_OUT)/timing/top.log || true
-	@python3 syn/report.py $(SYN_OUT) $(STA_MODELS) $(STA_BLOCKS)
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
 # concurrent assertions. Run with -j 3 to take the tasks in parallel.

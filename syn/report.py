@@ -94,51 +94,65 @@ def main():
                 fields = [line.split() for line in handle]
         except FileNotFoundError:
             continue
-        record = {"paths": []}
+        record = {"path": [], "internal_path": []}
         for field in fields:
-            if field[0] == "path":
-                record["paths"].append((float(field[1]), int(field[2]), field[3], field[4]))
+            if field[0] in record:
+                record[field[0]].append((float(field[1]), int(field[2]), field[3], field[4]))
             else:
                 record[field[0]] = field[1]
-        if "failing" in record and "internal" in record and record["paths"]:
+        if "failing" in record and "internal" in record and record["path"]:
             timing[unit] = record
 
+    # A unit or repeated module fails on a path between its own flops, RAM
+    # macros and timing models. Its paths from and to ports carry the port
+    # delays of the constraints, so they are shown, and the whole design
+    # times them again from their own drivers and loads.
     lines.append(f"| {'unit':<14} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} "
-                 f"| {'worst slack ps':>14} | {'levels':>6} | {'failing endpoints':>17} "
-                 f"| {'register to register ps':>23} |")
-    lines.append(f"|{'-' * 16}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 16}|{'-' * 8}|{'-' * 19}"
-                 f"|{'-' * 25}|")
+                 f"| {'register to register ps':>23} | {'levels':>6} | {'with port delays ps':>19} "
+                 f"| {'endpoints under 0':>17} |")
+    lines.append(f"|{'-' * 16}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 25}|{'-' * 8}|{'-' * 21}"
+                 f"|{'-' * 19}|")
     failed = False
     for unit, module in units:
         cells, flops, macros, area = total(module if module in modules else "\\" + module)
         if unit in timing:
-            slack, levels, _, _ = timing[unit]["paths"][0]
-            slack, levels, failing = f"{slack:.1f}", str(levels), timing[unit]["failing"]
-            internal = timing[unit]["internal"]
+            record = timing[unit]
+            slack, failing = f"{record['path'][0][0]:.1f}", record["failing"]
+            internal, levels = record["internal"], "-"
+            if record["internal_path"]:
+                levels = str(record["internal_path"][0][1])
         else:
-            slack, levels, failing, internal = "not timed", "-", "-", "-"
+            slack, levels, failing, internal = "not timed", "-", "-", "not timed"
             failed = True
         lines.append(f"| {unit:<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
-                     f"| {slack:>14} | {levels:>6} | {failing:>17} | {internal:>23} |")
+                     f"| {internal:>23} | {levels:>6} | {slack:>19} | {failing:>17} |")
     cells, flops, macros, area = total("\\abx_top")
-    worst = min((t["paths"][0][0] for t in timing.values()), default=float("nan"))
     lines.append(f"| {'total':<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
-                 f"| {worst:>14.1f} | {'':>6} | {'':>17} | {'':>23} |")
+                 f"| {'':>23} | {'':>6} | {'':>19} | {'':>17} |")
 
-    # Worst paths of every unit that fails
+    # Failing paths inside units and repeated modules, then paths that miss
+    # only with the port delays of the constraints
     for unit, record in sorted(timing.items()):
-        for slack, levels, start, end in record["paths"]:
+        for slack, levels, start, end in record["internal_path"]:
             if slack < 0:
                 lines.append(f"failing: {unit} {slack:.1f} ps, {levels} levels, {start} -> {end}")
                 failed = True
+    for unit, record in sorted(timing.items()):
+        for slack, levels, start, end in record["path"]:
+            if slack < 0 and (slack, levels, start, end) not in record["internal_path"]:
+                lines.append(f"under 0 with port delays: {unit} {slack:.1f} ps, {levels} levels, "
+                             f"{start} -> {end}")
+
     # The buffered units timed together
     try:
         with open(f"{out}/timing/top.txt") as handle:
             fields = [line.split() for line in handle]
         paths = [(float(f[1]), int(f[2]), f[3], f[4]) for f in fields if f[0] == "path"]
         record = {f[0]: f[1] for f in fields if f[0] != "path"}
-        lines.append(f"whole design: worst slack {paths[0][0]:.1f} ps, "
-                     f"{record['failing']} failing endpoints, total negative slack {record['tns']} ps")
+        slack, levels, start, end = paths[0]
+        lines.append(f"whole design: worst slack {slack:.1f} ps, {levels} levels, {start} -> {end}, "
+                     f"{record['failing']} failing endpoints, total negative slack {record['tns']} ps, "
+                     f"worst hold slack {record['hold']} ps")
         for slack, levels, start, end in paths:
             if slack < 0:
                 lines.append(f"failing in the whole design: {slack:.1f} ps, {levels} levels, {start} -> {end}")

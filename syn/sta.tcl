@@ -7,7 +7,7 @@ source syn/asap7.tcl
 # The platform's cells carry timing groups on output ports, harmless here
 suppress_msg 1212
 
-# Repeated modules timed earlier, which this unit takes as timing models
+# Repeated modules timed earlier, which a unit takes as timing models
 set models {}
 if {[info exists ::env(ABX_MODELS)]} { set models $::env(ABX_MODELS) }
 set model_lefs {}
@@ -17,15 +17,12 @@ foreach model $models {
   lappend model_libs $out/timing/$model.lib
 }
 
-# Read the cell views, the libraries and the unit as its own top
+# Read the cell views, the libraries and the synthesis part that holds the
+# module, which is then linked as its own top
 read_lef $tech_lef
 foreach lef [concat $std_lefs $macro_lefs $model_lefs] { read_lef $lef }
 foreach lib [concat $std_libs $macro_libs $model_libs] { read_liberty $lib }
-if {$models eq ""} {
-  read_verilog $out/abx_top.v
-} else {
-  read_verilog $out/timing/abx_top_models.v
-}
+read_verilog $::env(ABX_NETLIST)
 link_design $module
 read_sdc syn/abx.sdc
 source $platform_dir/setRC.tcl
@@ -35,8 +32,12 @@ puts "sta: $unit ($module), [llength [get_cells -hierarchical *]] cells"
 # Unbuffered figure, for comparison with earlier runs
 set unbuffered [sta::format_time [sta::worst_slack_cmd max] 1]
 
-# Build buffer trees and size drivers without placement, so that what still
-# fails is logic depth. Wire load is not known yet and is left out.
+# Buffer every port, then build buffer trees and size drivers without
+# placement, so that what still fails is logic depth. The port buffers give
+# an input net of thousands of loads its own tree, which the whole design
+# relies on, because there a unit input is driven by a flop of another unit.
+# Wire load is not known yet and is left out.
+buffer_ports -inputs -outputs -buffer_cell BUFx2_ASAP7_75t_R
 set_max_fanout $max_fanout [current_design]
 repair_design -pre_placement
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/timing/$unit.drv.rpt
@@ -85,33 +86,37 @@ proc register_name {pin_name} {
   return [get_full_name $net]
 }
 
-# Worst paths, one for each pair of start and end module with lane and
-# generate indices ignored, and their logic depth without buffers and flops
+# Write the worst paths, one for each pair of start and end module with lane
+# and generate indices ignored, and their logic depth without buffers, flops
+# and timing models
+proc write_paths {summary tag path_ends models} {
+  set seen {}
+  foreach path_end $path_ends {
+    set points [get_property $path_end points]
+    set start [get_full_name [get_property [lindex $points 0] pin]]
+    set end [get_full_name [get_property [lindex $points end] pin]]
+    set key {}
+    foreach pin [list $start $end] {
+      lappend key [regsub -all {\[\d+\]} [file dirname [file dirname $pin]] {}]
+    }
+    if {[lsearch -exact $seen $key] >= 0} { continue }
+    lappend seen $key
+    set levels 0
+    foreach point [lrange $points 1 end-1] {
+      set pin [get_property $point pin]
+      if {[get_property $pin direction] ne "output"} { continue }
+      set cell_name [get_property [get_cells -of_objects $pin] ref_name]
+      if {![regexp {^(BUF|DFF|fake)} $cell_name] && $cell_name ni $models} { incr levels }
+    }
+    set slack [format %.1f [get_property $path_end slack]]
+    puts $summary "$tag $slack $levels [register_name $start] [register_name $end]"
+    if {[llength $seen] == 10} { break }
+  }
+}
+
 set summary [open $out/timing/$unit.txt w]
 puts $summary "unbuffered $unbuffered"
-set path_ends [find_timing_paths -path_delay max -group_path_count 2000 -endpoint_path_count 1]
-set seen {}
-foreach path_end $path_ends {
-  set points [get_property $path_end points]
-  set start [get_full_name [get_property [lindex $points 0] pin]]
-  set end [get_full_name [get_property [lindex $points end] pin]]
-  set key {}
-  foreach pin [list $start $end] {
-    lappend key [regsub -all {\[\d+\]} [file dirname [file dirname $pin]] {}]
-  }
-  if {[lsearch -exact $seen $key] >= 0} { continue }
-  lappend seen $key
-  set levels 0
-  foreach point [lrange $points 1 end-1] {
-    set pin [get_property $point pin]
-    if {[get_property $pin direction] ne "output"} { continue }
-    set cell_name [get_property [get_cells -of_objects $pin] ref_name]
-    if {![regexp {^(BUF|DFF|fake)} $cell_name]} { incr levels }
-  }
-  set slack [format %.1f [get_property $path_end slack]]
-  puts $summary "path $slack $levels [register_name $start] [register_name $end]"
-  if {[llength $seen] == 10} { break }
-}
+write_paths $summary path [find_timing_paths -path_delay max -group_path_count 2000 -endpoint_path_count 1] $models
 close $summary
 report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 1 > $out/timing/$unit.paths.rpt
 
@@ -121,16 +126,25 @@ set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
 set summary [open $out/timing/$unit.txt a]
 puts $summary "failing $failing"
 
-# Worst path that starts and ends at a flop or RAM macro of the unit. Paths
-# from and to unit ports carry the full port delays of the constraints, so
-# this is the figure that a fix inside the unit must meet.
+# Worst paths that start and end at a flop, RAM macro or timing model of the
+# unit. Paths from and to unit ports carry the full port delays of the
+# constraints, and the whole design times them again from their own drivers
+# and loads, so these are the figures that a fix inside the unit must meet.
 set sequential [concat [all_registers] [get_cells -hierarchical -quiet -filter "ref_name=~fake*"]]
-set internal [find_timing_paths -from $sequential -to $sequential -path_delay max \
-                -group_path_count 1 -endpoint_path_count 1]
+foreach model $models {
+  set sequential [concat $sequential [get_cells -hierarchical -quiet -filter "ref_name==$model"]]
+}
+set internal {}
+if {[llength $sequential] > 0} {
+  set internal [find_timing_paths -from $sequential -to $sequential -path_delay max \
+                  -group_path_count 1 -endpoint_path_count 1]
+}
 if {[llength $internal] == 0} {
   puts $summary "internal none"
 } else {
   puts $summary "internal [format %.1f [get_property [lindex $internal 0] slack]]"
+  write_paths $summary internal_path [find_timing_paths -from $sequential -to $sequential -path_delay max \
+                                        -group_path_count 2000 -endpoint_path_count 1] $models
   report_checks -from $sequential -to $sequential -path_delay max -group_path_count 3 \
     -fields {fanout cap slew} -digits 1 > $out/timing/$unit.internal.rpt
 }

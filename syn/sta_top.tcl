@@ -2,21 +2,11 @@
 set out $::env(ABX_OUT)
 source syn/asap7.tcl
 
-# Cut the top module out of the synthesized netlist
-set netlist [open $out/abx_top.v]
-set text [read $netlist]
-close $netlist
-set first [string first "\nmodule abx_top(" $text]
-set last [string first "\nendmodule" $text $first]
-set top [open $out/timing/abx_top.v w]
-puts $top [string range $text $first [expr {$last + 10}]]
-close $top
-unset text
-
-# Read the libraries with the timing models of the repeated modules, each
-# buffered unit and the top
+# Read the libraries, the timing models of the repeated modules, each
+# buffered unit and the top from its own synthesis part
 foreach lib [concat $std_libs $macro_libs] { read_liberty $lib }
-foreach model $::env(ABX_MODELS) { read_liberty $out/timing/$model.lib }
+set models $::env(ABX_MODELS)
+foreach model $models { read_liberty $out/timing/$model.lib }
 set units [open $out/units.txt]
 foreach line [split [read $units] "\n"] {
   if {[llength $line] != 2} { continue }
@@ -28,8 +18,11 @@ foreach line [split [read $units] "\n"] {
   read_verilog $out/timing/$unit.v
 }
 close $units
-read_verilog $out/timing/abx_top.v
+read_verilog $out/parts/top.v
 link_design abx_top
+
+# The port delays of the constraints apply at the ports of the top only, so
+# every path between units runs from its own driver to its own load
 read_sdc syn/abx.sdc
 puts "sta: whole design, [llength [get_cells -hierarchical *]] cells"
 
@@ -42,10 +35,17 @@ proc register_name {pin_name} {
   return [get_full_name $net]
 }
 
-# Worst paths of the whole design, one for each pair of start and end unit
+# Worst paths of the whole design, one for each pair of start and end unit,
+# taken from every failing endpoint or else from the worst 5,000
 set summary [open $out/timing/top.txt w]
 set seen {}
-foreach path_end [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1] {
+set pair_ends {}
+set path_ends [find_timing_paths -path_delay max -slack_max 0 -group_path_count 10000000 -endpoint_path_count 1]
+set failing [llength $path_ends]
+if {$failing == 0} {
+  set path_ends [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1]
+}
+foreach path_end $path_ends {
   set points [get_property $path_end points]
   set start [get_full_name [get_property [lindex $points 0] pin]]
   set end [get_full_name [get_property [lindex $points end] pin]]
@@ -60,17 +60,25 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 5000 -endp
     set pin [get_property $point pin]
     if {[get_property $pin direction] ne "output"} { continue }
     set cell_name [get_property [get_cells -of_objects $pin] ref_name]
-    if {![regexp {^(BUF|DFF|fake)} $cell_name]} { incr levels }
+    if {![regexp {^(BUF|DFF|fake)} $cell_name] && $cell_name ni $models} { incr levels }
   }
   set slack [format %.1f [get_property $path_end slack]]
   puts $summary "path $slack $levels [register_name $start] [register_name $end]"
-  if {[llength $seen] == 20} { break }
+  lappend pair_ends $end
+  if {[llength $seen] == 40} { break }
 }
-set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
-                        -group_path_count 10000000 -endpoint_path_count 1]]
 puts $summary "failing $failing"
 puts $summary "tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
 puts $summary "hold [sta::format_time [sta::worst_slack_cmd min] 1]"
 close $summary
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $out/timing/top.paths.rpt
+
+# Report the worst path of each of the first ten pairs
+set pairs [open $out/timing/top.pairs.rpt w]
+close $pairs
+foreach end [lrange $pair_ends 0 9] {
+  set target [get_pins -quiet $end]
+  if {[llength $target] == 0} { set target [get_ports $end] }
+  report_checks -to $target -path_delay max -fields {fanout cap slew} -digits 1 >> $out/timing/top.pairs.rpt
+}
 puts "sta: whole design worst slack [sta::format_time [sta::worst_slack_cmd max] 1] ps, $failing failing endpoints"
