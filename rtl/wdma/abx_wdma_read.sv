@@ -106,6 +106,15 @@ module abx_wdma_read
   logic                         extend;
   logic                         close;
 
+  // Reserved rows waiting for the issue stage
+  logic                         row_take;
+  wr_issue_t                    row_issue;
+  logic                         queue_ready;
+  logic                         queue_valid;
+  wr_issue_t                    queue_head;
+  logic       [            1:0] queue_count;
+  logic                         issue_load;
+
   // Issue stage
   logic                         issue_valid_r;
   wr_issue_t                    issue_r;
@@ -150,7 +159,7 @@ module abx_wdma_read
   // after a held beat goes on as well, to write that beat out.
   assign room = wbuf_free_r >= WBUF_CNT_W'(row_beats) && db_count <= DB_COUNT_W'(DBURST_DEPTH - 2)
                 && db_ready;
-  assign pass = !issue_valid_r || issue_done;
+  assign pass = queue_ready;
   assign skip = i_row_valid && !second_r && !i_row.end_only && row_dead && !i_row.rb_last
                 && !held_r;
   assign reserve = i_row_valid && !second_r && !i_row.end_only && !row_dead && room && pass;
@@ -253,12 +262,50 @@ module abx_wdma_read
                           : flush_r ? 1'b1
                           : (sp_accept && line_r == issue_r.lines - 1'b1 && !issue_r.extra));
 
+  // Queue each reserved row for the issue stage. The queue keeps the
+  // scratchpad ready out of the reservation, because that ready comes from
+  // the bank arbiter late in the cycle.
+  assign row_take = i_row_valid && o_row_ready && !skip;
+
+  always_comb begin
+    row_issue.end_only = i_row.end_only || row_dead;
+    row_issue.ctx = i_row.ctx;
+    row_issue.slot = i_row.slot;
+    row_issue.row = i_row.row;
+    row_issue.lines = row_lines;
+    row_issue.extra = row_span != row_lines;
+    row_issue.off = row_off;
+    row_issue.end_pos = row_end_pos;
+    row_issue.merge = reserve && held_r;
+    row_issue.hold = reserve && i_row.joins_next && row_partial;
+    row_issue.release_held = !reserve && held_r;
+    row_issue.rb_last = i_row.rb_last;
+    row_issue.job_last = i_row.job_last && !(i_row.end_only || row_dead);
+  end
+
+  abx_fifo #(
+      .WIDTH($bits(wr_issue_t)),
+      .DEPTH(2)
+  ) u_issue_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(row_take),
+      .o_ready(queue_ready),
+      .i_data (row_issue),
+      .o_valid(queue_valid),
+      .i_ready(issue_load),
+      .o_data (queue_head),
+      .o_count(queue_count)
+  );
+
+  assign issue_load = queue_valid && (!issue_valid_r || issue_done);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
       flush_r <= 1'b0;
     end else begin
-      if (i_row_valid && o_row_ready && !skip) begin
+      if (issue_load) begin
         issue_valid_r <= 1'b1;
       end else if (issue_done) begin
         issue_valid_r <= 1'b0;
@@ -269,21 +316,9 @@ module abx_wdma_read
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_row_valid && o_row_ready && !skip) begin
-      issue_r.end_only <= i_row.end_only || row_dead;
-      issue_r.ctx <= i_row.ctx;
-      issue_r.slot <= i_row.slot;
-      issue_r.row <= i_row.row;
-      issue_r.lines <= row_lines;
-      issue_r.extra <= row_span != row_lines;
-      issue_r.off <= row_off;
-      issue_r.end_pos <= row_end_pos;
-      issue_r.merge <= reserve && held_r;
-      issue_r.hold <= reserve && i_row.joins_next && row_partial;
-      issue_r.release_held <= !reserve && held_r;
-      issue_r.rb_last <= i_row.rb_last;
-      issue_r.job_last <= i_row.job_last && !(i_row.end_only || row_dead);
-      line_r <= '0;
+    if (issue_load) begin
+      issue_r <= queue_head;
+      line_r  <= '0;
     end else if (sp_accept) begin
       line_r <= line_r + 1'b1;
     end
@@ -434,7 +469,7 @@ module abx_wdma_read
   assign o_poison_ctx = t1_token_r.ctx;
 
   logic unused;
-  assign unused = ^{i_sp_rsp.corrected, i_row.addr[PAGE_SHIFT-1:0]};
+  assign unused = ^{i_sp_rsp.corrected, i_row.addr[PAGE_SHIFT-1:0], queue_count};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
