@@ -140,6 +140,8 @@ module abx_rdma_resp
   logic                                                  sp_accept;
   logic                                                  sp_second_r;
   logic                                                  sp_done;
+  logic                                                  line_valid_r;
+  logic         [            SLOT_W-1:0]                 line_slot_r;
   line_t                                                 sp_half_data;
 
   // Lines held per context and queue
@@ -376,9 +378,25 @@ module abx_rdma_resp
   assign o_sp_valid   = sp_valid_r;
 
   // A line presented before its job was killed is still written, but it no
-  // longer counts toward a request that has already been reported done.
-  assign o_line_valid = sp_done && !i_ctx_abort[sp_line_r.ctx] && !i_q_kill[sp_line_r.qid];
-  assign o_line_slot  = sp_line_r.slot;
+  // longer counts toward a request that has already been reported done. The
+  // report is registered, because the scratchpad ready arrives late in the
+  // cycle. Its slot stays live meanwhile, as the line is still pending there.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_valid_r <= 1'b0;
+    end else begin
+      line_valid_r <= sp_done && !i_ctx_abort[sp_line_r.ctx] && !i_q_kill[sp_line_r.qid];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sp_done) begin
+      line_slot_r <= sp_line_r.slot;
+    end
+  end
+
+  assign o_line_valid = line_valid_r;
+  assign o_line_slot  = line_slot_r;
 
   // Count lines held in the buffers
   always_ff @(posedge i_clk) begin
