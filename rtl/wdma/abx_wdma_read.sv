@@ -119,6 +119,7 @@ module abx_wdma_read
   logic                         issue_valid_r;
   wr_issue_t                    issue_r;
   logic       [ROW_BEATS_W-1:0] line_r;
+  logic                         last_line_r;
   logic                         flush_r;
   logic                         issue_done;
   logic                         sp_accept;
@@ -260,7 +261,7 @@ module abx_wdma_read
   assign issue_done = issue_valid_r
                       && (issue_r.end_only ? 1'b1
                           : flush_r ? 1'b1
-                          : (sp_accept && line_r == issue_r.lines - 1'b1 && !issue_r.extra));
+                          : (sp_accept && last_line_r && !issue_r.extra));
 
   // Queue each reserved row for the issue stage. The queue keeps the
   // scratchpad ready out of the reservation, because that ready comes from
@@ -311,16 +312,18 @@ module abx_wdma_read
         issue_valid_r <= 1'b0;
       end
       // A dead row skipped beside the last read must not cancel the flush beat
-      flush_r <= sp_accept && line_r == issue_r.lines - 1'b1 && issue_r.extra;
+      flush_r <= sp_accept && last_line_r && issue_r.extra;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (issue_load) begin
       issue_r <= queue_head;
-      line_r  <= '0;
+      line_r <= '0;
+      last_line_r <= queue_head.lines == ROW_BEATS_W'(1);
     end else if (sp_accept) begin
       line_r <= line_r + 1'b1;
+      last_line_r <= (ROW_BEATS_W + 1)'(line_r) + 2'd2 == (ROW_BEATS_W + 1)'(issue_r.lines);
     end
   end
 
@@ -338,12 +341,10 @@ module abx_wdma_read
   assign token_valid = sp_accept || (issue_valid_r && (issue_r.end_only || flush_r));
 
   always_comb begin
-    logic last_line;
-    last_line = line_r == issue_r.lines - 1'b1;
     token.read = sp_accept;
     token.beat = !issue_r.end_only || issue_r.release_held;
     token.first = sp_accept && line_r == '0;
-    token.last = flush_r || (sp_accept && last_line && !issue_r.extra);
+    token.last = flush_r || (sp_accept && last_line_r && !issue_r.extra);
     token.off = issue_r.off;
     token.end_pos = issue_r.end_pos;
     token.merge = issue_r.merge && token.first;
@@ -475,6 +476,8 @@ module abx_wdma_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sp_rsp_valid == (pipe_valid && pipe_token.read));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> db_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue_valid_r && !issue_r.end_only |-> last_line_r == (line_r == issue_r.lines - 1'b1));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) db_push |-> open_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_r |-> open_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> link_r);
