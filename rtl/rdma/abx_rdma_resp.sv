@@ -141,6 +141,11 @@ module abx_rdma_resp
   logic                                                  sp_second_r;
   logic                                                  sp_done;
   logic                                                  line_valid_r;
+  logic                                                  join_pop_r;
+  logic                                                  flush_pop_r;
+  logic                                                  popped_r;
+  ctx_t                                                  popped_ctx_r;
+  qid_t                                                  popped_qid_r;
   logic         [            SLOT_W-1:0]                 line_slot_r;
   line_t                                                 sp_half_data;
 
@@ -313,9 +318,9 @@ module abx_rdma_resp
       flush_credit_r <= CREDIT_W'(LINE_FIFO_DEPTH);
     end else begin
       join_credit_r <= join_credit_r - CREDIT_W'(i_credit_take) + CREDIT_W'(dead_return)
-                       + CREDIT_W'(s2_valid_r && !join_push) + CREDIT_W'(join_pop);
+                       + CREDIT_W'(s2_valid_r && !join_push) + CREDIT_W'(join_pop_r);
       flush_credit_r <= flush_credit_r - CREDIT_W'(i_credit_take) + CREDIT_W'(dead_return)
-                        + CREDIT_W'(s2_valid_r && !flush_push) + CREDIT_W'(flush_pop);
+                        + CREDIT_W'(s2_valid_r && !flush_push) + CREDIT_W'(flush_pop_r);
     end
   end
 
@@ -398,6 +403,28 @@ module abx_rdma_resp
   assign o_line_valid = line_valid_r;
   assign o_line_slot  = line_slot_r;
 
+  // Register the pops for the credits and line counts, because they follow
+  // the scratchpad ready. A popped line is then counted for one more cycle
+  // and its credit comes back one cycle later, which only delays idle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      join_pop_r  <= 1'b0;
+      flush_pop_r <= 1'b0;
+      popped_r    <= 1'b0;
+    end else begin
+      join_pop_r  <= join_pop;
+      flush_pop_r <= flush_pop;
+      popped_r    <= flush_pop || join_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flush_pop || join_pop) begin
+      popped_ctx_r <= pick.ctx;
+      popped_qid_r <= pick.qid;
+    end
+  end
+
   // Count lines held in the buffers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -405,18 +432,16 @@ module abx_rdma_resp
       q_lines_r   <= '0;
     end else begin
       logic [1:0] pushes;
-      logic       popped;
       pushes = 2'(join_push) + 2'(flush_push);
-      popped = flush_pop || join_pop;
       for (int c = 0; c < NUM_CTX; c++) begin
         ctx_lines_r[c] <= ctx_lines_r[c]
             + (s2_ctx_r == ctx_t'(c) ? LINE_CNT_W'(pushes) : '0)
-            - LINE_CNT_W'(popped && pick.ctx == ctx_t'(c));
+            - LINE_CNT_W'(popped_r && popped_ctx_r == ctx_t'(c));
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         q_lines_r[q] <= q_lines_r[q]
             + (s2_qid_r == qid_t'(q) ? LINE_CNT_W'(pushes) : '0)
-            - LINE_CNT_W'(popped && pick.qid == qid_t'(q));
+            - LINE_CNT_W'(popped_r && popped_qid_r == qid_t'(q));
       end
     end
   end
