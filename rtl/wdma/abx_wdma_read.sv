@@ -323,7 +323,7 @@ module abx_wdma_read
       last_line_r <= queue_head.lines == ROW_BEATS_W'(1);
     end else if (sp_accept) begin
       line_r <= line_r + 1'b1;
-      last_line_r <= (ROW_BEATS_W + 1)'(line_r) + 2'd2 == (ROW_BEATS_W + 1)'(issue_r.lines);
+      last_line_r <= (ROW_BEATS_W + 1)'(line_r) + (ROW_BEATS_W + 1)'(2) == (ROW_BEATS_W + 1)'(issue_r.lines);
     end
   end
 
