@@ -166,7 +166,6 @@ module abx_post
   ctx_t                                                                  acc_ctx_r;
   logic                                                                  acc_slot_r;
   line_addr_t                                                            acc_addr_r;
-  logic        [      ROW_W+SCOL_W+2:0]                                  acc_key_r;
   line_t                                                                 acc_data_r;
   logic        [        LINE_BYTES-1:0]                                  acc_be_r;
   logic                                                                  rb_presented_r;
@@ -445,33 +444,30 @@ module abx_post
   end
 
   // Place a finished beat in its staging row, densely in the output format
-  side_t                         beat;
-  logic                          beat_aborted;
-  logic                          beat_empty;
-  logic       [            15:0] beat_rb_m0;
-  logic       [            15:0] beat_st_n0;
-  logic       [             1:0] beat_match;
-  logic                          beat_hit;
-  logic                          beat_slot;
-  logic                          free_slot;
-  logic       [       ROW_W-1:0] beat_row;
-  logic       [      SCOL_W-1:0] beat_col;
-  logic       [             2:0] beat_bytes;
-  logic       [      SCOL_W+1:0] beat_offset;
-  line_addr_t                    beat_addr;
-  logic       [     LBYTE_W-1:0] beat_first;
-  line_t                         beat_data;
-  logic       [  LINE_BYTES-1:0] beat_be;
-  logic                          beat_tail;
-  logic       [       LBYTE_W:0] beat_end;
-  logic       [ROW_W+SCOL_W+2:0] beat_key;
-  logic                          beat_full;
-  logic                          merged_full;
-  logic                          slot_open;
-  logic                          flush_old;
-  logic                          beat_take;
-  line_t                         merged_data;
-  logic       [  LINE_BYTES-1:0] merged_be;
+  side_t                       beat;
+  logic                        beat_aborted;
+  logic                        beat_empty;
+  logic       [          15:0] beat_rb_m0;
+  logic       [          15:0] beat_st_n0;
+  logic       [           1:0] beat_match;
+  logic                        beat_hit;
+  logic                        beat_slot;
+  logic                        free_slot;
+  logic       [     ROW_W-1:0] beat_row;
+  logic       [    SCOL_W-1:0] beat_col;
+  logic       [           2:0] beat_bytes;
+  logic       [    SCOL_W+1:0] beat_offset;
+  line_addr_t                  beat_addr;
+  logic       [   LBYTE_W-1:0] beat_first;
+  line_t                       beat_data;
+  logic       [LINE_BYTES-1:0] beat_be;
+  logic                        beat_tail;
+  logic       [     LBYTE_W:0] beat_end;
+  logic                        slot_open;
+  logic                        flush_old;
+  logic                        beat_take;
+  line_t                       merged_data;
+  logic       [LINE_BYTES-1:0] merged_be;
 
   assign beat = out_beat.side;
   assign beat_aborted = i_ctx_abort[beat.ctx];
@@ -498,10 +494,6 @@ module abx_post
   assign beat_first = beat_offset[LBYTE_W-1:0];
   assign beat_addr = line_addr_t'(STAGE_BASE + int'(beat_slot) * STAGE_SLOT_LINES +
                                   int'(beat_row) * STAGE_ROW_LINES + (int'(beat_offset) >> LBYTE_W));
-
-  // Compare staging lines by slot, row and line, which name the address
-  // exactly, so that the merge decision does not wait for the address sum
-  assign beat_key = {beat_slot, beat_row, beat_offset >> LBYTE_W};
 
   // The beat that ends the row also writes zeros to the rest of its line. No other beat
   // writes there, and the store reads whole lines, so a codeword left from an earlier job
@@ -534,20 +526,16 @@ module abx_post
   // beat only opens its row block.
   assign slot_open = beat_hit || slot_state_r[free_slot] == SLOT_FREE;
   assign flush_old = acc_valid_r && (acc_done_r || (out_valid && !beat_aborted && !beat_empty &&
-                                                    slot_open && beat_key != acc_key_r) ||
+                                                    slot_open && beat_addr != acc_addr_r) ||
                                      i_ctx_abort[acc_ctx_r]);
   assign beat_take = out_valid && !beat_aborted && slot_open &&
       (beat_empty || !acc_valid_r || (flush_old && wq_ready) ||
-       (!acc_done_r && beat_key == acc_key_r));
+       (!acc_done_r && beat_addr == acc_addr_r));
   assign out_pop = out_valid && (beat_aborted || beat_take);
   assign merged_data = (acc_valid_r && !flush_old) ? (acc_data_r & ~be_mask(
       beat_be
   )) | beat_data : beat_data;
   assign merged_be = (acc_valid_r && !flush_old) ? acc_be_r | beat_be : beat_be;
-
-  // Check for a full line both ways ahead of the merge select
-  assign beat_full = beat_be == '1;
-  assign merged_full = (acc_valid_r && !flush_old) ? (acc_be_r | beat_be) == '1 : beat_full;
 
   function automatic line_t be_mask(logic [LINE_BYTES-1:0] be);
     line_t mask;
@@ -581,7 +569,6 @@ module abx_post
       acc_ctx_r <= '0;
       acc_slot_r <= 1'b0;
       acc_addr_r <= '0;
-      acc_key_r <= '0;
       acc_be_r <= '0;
     end else begin
       if (flush_old && (wq_ready || i_ctx_abort[acc_ctx_r])) begin
@@ -589,11 +576,10 @@ module abx_post
       end
       if (beat_take && !beat_empty) begin
         acc_valid_r <= 1'b1;
-        acc_done_r <= beat.row_last || merged_full;
+        acc_done_r <= beat.row_last || merged_be == '1;
         acc_ctx_r <= beat.ctx;
         acc_slot_r <= beat_slot;
         acc_addr_r <= beat_addr;
-        acc_key_r <= beat_key;
         acc_be_r <= merged_be;
       end
     end
