@@ -14,16 +14,23 @@ Failing tests
 
    * - Test
      - Reason
-   * - top_rate_int8, top_rate_int4, top_rate_e4m3
-     - The tests divide a job's M x N x K by the increase of ARRAY_BUSY and
-       require at least 99 % of the peak in every orientation. One
-       orientation falls short, because the feeder leaves bubbles inside the
-       pass. On the small build, A transposed and B not: INT8 and E4M3 60.7
-       products a busy cycle against 64 (56 bubbles in 1,080 busy cycles).
-       On the edge build, neither transposed: INT8 492.3 against 512 and
-       INT4 989.2 against 1,024. Every other orientation reaches 63.9 to the
-       full peak, and INT4 and MXFP4 reach 128 in every orientation on the
-       small build (top_rate_mxfp4 passes).
+   * - top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4, server
+       build only (``dv/tests/known_failures_server.list``)
+     - On the tree before the feeder passed bank conflicts between its ports,
+       with neither operand transposed, INT8 and E4M3 reached 1,938.2
+       products a busy cycle against 2,048 (8,656 busy cycles for 8,192) and
+       INT4 and MXFP4 3,905.3 against 4,096 (4,296 for 4,096). The same
+       change brought the edge build's An Bn figures to the peak, but the
+       server build has not run them since.
+   * - top_context_reuse_isolation, server build only
+       (``dv/tests/known_failures_server.list``)
+     - With seed 75, queue 1 issued no operand read within the test's
+       100,000 cycles of its doorbell, while queue 0 sat in needs-reset and
+       eight INT8 jobs of 128 to 135 x 256 x 512 to 568 ran on queues 1 to 7.
+       Every job later finished with D equal to the model. The specification
+       bounds only the order of acceptance, so it is open whether the engine
+       starts queue 1 last or the test's wait is too short for the server
+       sizes. The wide build passes.
    * - coverage (``make coverage``)
      - 2 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps, which only
@@ -40,30 +47,22 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
-     - Not shown for the whole design, which has not been timed, and
-       ``make synth`` has not run on the tree with MXFP4 at full rate. Every
-       adder is built as a Kogge-Stone prefix tree. The last full runs
-       (``make synth BUILD=server`` and ``BUILD=edge``, then ``make sta``),
-       each unit buffered and timed on its own with the port delays of the
-       constraints at its boundary, met the clock in cmpl, csr, ras, ring,
-       seq, wdma, the MAC cell, the check cell and the post lane, and missed
-       it in three places that the RTL now changes. The figures after each
-       change come from the unit alone, synthesized with ``syn/synth.tcl``
-       and timed with ``syn/sta.tcl`` at the slow corner, outside
-       ``make synth``. rdma registers its abort and queue-kill inputs
-       (``i_ctx_abort``, ``i_q_kill``) and now meets the clock with +96.8 ps
-       on the server build (it missed by 294.4 ps) and +202.0 ps on the edge
-       build (it missed by 110.1 ps). The server accumulator lane, with the
-       converter's leading-zero count and normalizing shift in separate
-       stages, meets it with +17.5 ps (+35.3 ps register to register, at the
-       join of the two half sums); it missed by 208.6 ps. On the edge build
-       the feeder port alone meets it with +467.2 ps now that each response
-       FIFO ends in a head register, but the whole feeder still misses by
-       173.7 ps (it missed by 415.8 ps), from the check-bit correction of the
-       pass table into each port's request check bits (``op_check_r``) and
-       the transpose buffers' fill flags (``fill_r``, -148.7 ps). The
-       accumulator, array, feeder, post and scratchpad were not timed whole
-       on the server build.
+     - Missed after two attempts. The whole design, timed flat at the slow
+       corner (``make sta``), misses by 204.2 ps on the server build and by
+       202.2 ps on the edge build. The paths that still fail are these. On
+       the server build post's output queue head through the staging-line
+       merge into ``acc_done_r`` (-204.2 ps). On both builds the feeder's
+       pass-table correction into port A's operand and the transpose fill
+       flags (-203.8 and -202.3 ps), the same correction through the
+       feeder's context-idle output into the finalize arbiter of ras (-101.4
+       and -94.2 ps), and feeder port B's request through the scratchpad
+       bank arbiter's ready into the write engine's issue queue (-50.4 and
+       -44.6 ps). The edge accumulator lane alone misses by 139.9 ps from the
+       half's column register through its block sum and the join add. These
+       figures come from the tree before the feeder's pass table was voted.
+       With it, the edge feeder alone meets the clock with +302.0 ps and the
+       correction is gone from the feeder's paths, but the whole design has
+       not been timed again, and the server feeder has not been timed whole.
    * - 99 % of single-bit upsets detected or corrected
      - Measured only in part, after two attempts. The second server campaign
        (``make campaign``, that is ``dv/fault/campaign.sh -b server -n 2000
@@ -82,20 +81,25 @@ Targets not met or not measured
      - Measured as products a busy array cycle from ARRAY_BUSY (``make
        test``, top_rate_int8, top_rate_int4, top_rate_e4m3 and
        top_rate_mxfp4), orientations An Bn, At Bn, An Bt and At Bt. Small
-       build: INT8 63.9, 60.7, 64.0 and 64.0 against 64, E4M3 64.0, 60.7,
-       64.0 and 64.0 against 64, INT4 and MXFP4 128.0 in every orientation.
-       Edge build: INT8 492.3, 512.0, 512.0 and 512.0 against 512, INT4
-       989.2, 1,024.0, 1,024.0 and 1,024.0 against 1,024. The server figures
-       and the utilization of a 512 x 512 x 1024 job in each format and
-       orientation (``make perf``) were not measured on this tree.
+       build: INT8 63.9, 64.0, 64.0 and 64.0 against 64, E4M3 64.0 in every
+       orientation, INT4 and MXFP4 128.0 in every orientation. Edge build:
+       INT8 511.0, 512.0, 512.0 and 512.0 against 512, INT4 1,020.0,
+       1,024.0, 1,024.0 and 1,024.0 against 1,024. Every orientation reaches
+       the tests' 99 % of the peak. Server build, on the tree before the
+       feeder passed bank conflicts between its ports (``make perf``): INT8
+       and E4M3 1,938.2, 2,044.0, 2,048.0 and 2,048.0 against 2,048, INT4
+       and MXFP4 3,905.3, 4,082.0, 4,096.0 and 4,096.0 against 4,096. The
+       utilization of a 512 x 512 x 1024 job was measured in INT8 in every
+       orientation and in INT4 and MXFP4 with neither operand transposed
+       (README). The other rows of E4M3, INT4 and MXFP4 have not run.
    * - One beat a cycle from the read engine at 250-cycle latency
-     - One queue reaches 0.84 beats a cycle (server) because one queue may
+     - One queue reaches 0.859 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
        dead reads from starving the others (``dv/unit/rdma/run.sh``).
    * - D stores of INT8 rows
      - Rows that follow each other in memory share one burst up to the 4 KiB
-       page end, and INT8 rows of a row block store at 0.584 beats a cycle
-       (server) and 0.458 (edge) at 250-cycle B latency
+       page end, and INT8 rows of a row block store at 0.576 beats a cycle
+       (server) and 0.453 (edge) at 250-cycle B latency
        (``dv/unit/wdma/run.sh``, store_throughput). Rows with a pitch larger
        than the row length still take one burst each, and joins stop between
        row blocks and between descriptors.
@@ -231,14 +235,17 @@ Weaknesses found by review, probes and unit tests
        retried too. The result is never silent. This comes from reading the
        RTL, and the tests at the half boundary passed.
    * - Feeder unit testbench and bank conflicts
-     - The feeder testbench answers each scratchpad port on its own, so its
-       rates (one K or one K pair a busy cycle in every format and
-       orientation on the small build) include no bank conflicts between the
-       A, B and scale ports. The top-level rate tests include them. MXFP4
-       scale-line poison is not tested in the feeder testbench.
-   * - Size of the feeder's top module
-     - ``rtl/feed/abx_feed.sv`` has grown to about 740 lines of logic, past
-       the house limit of about 600, and has not been split.
+     - The feeder testbench models bank conflicts only among the feeder's
+       own A, B and scale ports, not the accumulator, post, DMA or scrubber
+       ports. MXFP4 scale-line poison is not tested in the feeder testbench.
+   * - Feeder port bank hints
+     - The bank hints of each port's two-request window carry no check
+       bits. An upset only changes the order of two lines of one chunk.
+   * - Idle cycles between feeder passes
+     - With bank conflicts, INT4 passes of one chunk on the small build lose
+       3 cycles in 259 between passes (``dv/unit/feed/run.sh``,
+       rate_int4_direct_banks), because the ends of A and B chunks can still
+       meet on a bank and a port holds only 8 responses.
    * - Rate test criterion
      - The 99 % of the peak that the rate tests require in every orientation
        is the testbench's allowance for late lines, not a figure of the
@@ -272,8 +279,18 @@ Features and sign-off steps not yet built
   the bounds rest on a check to depth 16 from reset (the ``bmc`` task of
   ``formal/abx_fv_walk.sby``, outside CI) and on the random Verilator run of
   ``make formal``.
-- ``make pnr`` (the OpenROAD flow on ASAP7) and the gate-level check of the
-  synthesized netlist have not been run.
+- Layout (``make pnr``): only seq has been laid out, and it meets every
+  criterion. csr, ras and cmpl (15,949, 19,021 and 27,487 cells at the layout
+  build's sizes) were not run in the time available. ring, post, wdma, rdma,
+  array, feed, spad and acc have 46,306 to 139,180 cells even at the layout
+  build's sizes, and the parameter package cannot make them smaller without
+  changing other sizes, so they have not been laid out. ``make pnr`` also ran
+  a unit's whole flow again from its synthesis output although its finished
+  layout was current. The cause was not found.
+- Gate-level check (``make gl``): not passed. Icarus ran out of memory
+  (stopped at 7.0 GB, about 12 GB needed) while it compiled the 1,006,236-cell
+  small-build netlist on a shared machine, so neither the reset-from-X check
+  nor the INT8 job has run on the netlist.
 - The server upset campaign (``make campaign``) has not run to its end (see
   Targets). The first six upset tests of ``dv/tests/fault_server.list``
   passed on the server build, and the eleven stash and preload rows added

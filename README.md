@@ -59,7 +59,7 @@ CI runs three builds at the top level:
 - wide: the server list (`dv/tests/server.list`) on a reduced build with the server build's 512-bit port, eight queues, all four formats and 32 columns, on 8 rows (`rtl/abx_wide.f`, suite top_wide). A 16-cycle MXFP4 block fills a half row's drain tree exactly as it does on the server build.
 - edge: the edge list (`dv/tests/edge.list`, suite top_edge).
 
-The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench took more than 30 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the RTL before the protected accumulator stash, where all 41 tests passed.
+The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench takes about 20 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the tree with MXFP4 at full rate and before the feeder, accumulator and timing changes of this release: 45 of its 46 tests passed, every MXFP4 and E4M3 test with D equal to the model, and top_context_reuse_isolation failed (`doc/known_issues.rst`).
 
 The table gives the compile and run time of each top-level build in one run of `.ci/run` on a clean clone with an empty HOME, on eight cores, where the six targets ran side by side (for the first few minutes beside two other simulations). The whole run took 2,612 s of wall time and 16,941 s of CPU time (user and system, `/usr/bin/time -v`), so two cores need at least 8,470 s. Eleven checks of that run failed, and the tree was then changed: eight upset tests named stash registers that the library FIFO renamed, one upset test did not accept the writeback parity failure that the specification gives, the walker proof hit its time limit while it shared the cores, and coverage failed with those tests. The fixes were checked on their own (the upset tests of `dv/tests/fault_small.list`, 22 of 22, and `make formal`), and the whole run was not repeated.
 
@@ -81,7 +81,9 @@ The table gives the compile and run time of each top-level build in one run of `
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the test named in its row | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` and a Verilator run of each harness with its concurrent assertions | yes |
 | `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept and every adder built as a Kogge-Stone prefix tree, one run for the shared modules, one for each unit and one for the top, reusing parts whose sources have not changed; then `make sta`; also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
-| `make sta BUILD=server\|edge [UNITS=...]` | timing of an existing netlist at the slow corner: each unit is buffered by OpenROAD's `repair_design` and timed on its own with the port delays of the constraints at its boundary, the MAC and check cells alone with the array timed on their timing models, the accumulator lane, post lane, feeder port and scratchpad response block alone, then the buffered units are timed together with OpenSTA (`sta`); each unit's worst path between its own flops and RAM macros is reported beside its worst path | no |
+| `make pnr [PNR_UNITS=...]` | the stock OpenROAD flow on ASAP7, each unit laid out alone from `pnr/config.mk` and `pnr/abx.sdc` at the sizes of the layout build (`ABX_BUILD_PNR`), then `make pnr-check` (`pnr/check.py`), which fails a unit on a DRC violation, an unrouted net, negative setup or hold slack at the WC or BC corner, a port without its minimum and maximum delay, or a report it cannot read; needs `FLOW_HOME` | no |
+| `make gl` | synthesizes the small build and runs one INT8 job from reset from X on the netlist in Icarus with the platform's cell models (`dv/gl/`) | no |
+| `make sta BUILD=server\|edge` | timing of an existing netlist at the slow corner with OpenSTA: each repeated module is timed alone and leaves a timing model, each unit is timed whole with those models and with buffers at its ports, and the whole design is timed flat from the buffered units, with the port delays of the constraints only at the ports of `abx_top`; `syn/report.py` judges each unit on its register-to-register slack and the whole design on its worst slack | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, ccache (CI installs it), Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. `dv/run_tests.sh` runs each test with its output buffered by line (`stdbuf -oL`), so a test stopped at its time limit keeps its progress lines. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default, because it ran the server testbench about five times slower than the flat build.
@@ -92,70 +94,52 @@ Each figure below names the target or script that measured it in this tree. Targ
 
 | measurement | result | measured by |
 |---|---|---|
-| MAC utilization, 512 x 512 x 1024 INT8, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | 88.4 % (148,319 cycles) / 95.6 % (137,114) / 91.6 % (143,060) / 93.9 % (139,639), target 85 % (at most 154,202 cycles); measured with two accumulator slots | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt) |
+| MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 88.4 % (148,274 cycles) / 95.6 % (137,102) / 91.6 % (143,028) / 93.9 % (139,638), target 85 % (at most 154,202 cycles). INT4 An Bn 83.8 % (78,218 cycles for 65,536 ideal) and MXFP4 An Bn 79.6 % (82,319), no target. The other INT4 and MXFP4 orientations and every E4M3 row were not measured. Measured on the tree before the feeder, accumulator and timing changes of this release. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
 | Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | -7 cycles: one job spans 14,394 cycles and two jobs 22,579, so the second job adds 8,185 cycles for its 8,192 cycles of passes. With two accumulator slots, before the third, the gap was 1,839 cycles. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
 | Upset campaign, server build | Stopped after 1,681 of 2,000 upsets (0 to 837 and 1,000 to 1,842) in INT8 and INT4 jobs: 1,444 without effect, 204 corrected, 33 detected, no wrong result and no hang. 100.00 % of the 237 upsets with an effect were detected or corrected (14.10 % of all upsets), target 99 %. | `make campaign` (stopped) |
-| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 60.7 / 64.0 / 64.0 against 64, E4M3 64.0 / 60.7 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 492.3 / 512.0 / 512.0 / 512.0 against 512, INT4 989.2 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. The server figures were not measured on this tree. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge) |
-| Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the scratchpad ports answering without bank conflicts | `dv/unit/feed/run.sh` |
+| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 64.0 in every orientation against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server, on the tree before the feeder passed bank conflicts between its ports: INT8 and E4M3 1,938.2 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 3,905.3 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
+| Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the testbench's A, B and scale ports answering without and with the scratchpad's bank conflicts | `dv/unit/feed/run.sh` |
 | Array busy cycles over the span of a 512 x 512 x 1024 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | INT8 100 %, INT4 99.2 % (4,064 of 4,096 products a cycle), MXFP4 99.6 % (4,080 of 4,096); 97.9 % over the whole run from the first load | `dv/unit/seq/run.sh` (perf_gemm) |
-| Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.84 beats a cycle (server), 0.88 (edge) | `dv/unit/rdma/run.sh` |
-| Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.584 beats a cycle (server), 0.458 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
+| Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.859 beats a cycle (server), 0.890 (edge) | `dv/unit/rdma/run.sh` |
+| Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.576 beats a cycle (server), 0.453 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
-| Synthesis, server build, ASAP7, on the tree before MXFP4 at full rate and the timing changes to rdma, the accumulator lane and the feeder (their figures alone after the changes are in `doc/known_issues.rst`) | 7,664,728 cells, 1,147,436 flops, 1,585 RAM macros, 1,654,691 um2 in 71 minutes of Yosys (summed over the parts); every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: cmpl, csr, ras, ring, seq and wdma meet, rdma misses by 294.4 ps from its abort input only (+51.8 ps register to register), and the accumulator lane alone misses by 208.6 ps. Table below. | `make synth BUILD=server`, `make sta BUILD=server UNITS=...` |
-| Synthesis, edge build, ASAP7, on the same earlier tree | 2,003,463 cells, 337,889 flops, 396 RAM macros, 435,439 um2; every voter keeps three flops per bit. Against 1.74 ns, each unit timed on its own: the feeder misses by 415.8 ps register to register, rdma by 110.1 ps from its abort and queue-kill inputs only (+256.9 ps register to register), and every other unit and block timed meets; the accumulator and post were not timed whole. Table below. | `make synth BUILD=edge` |
+| Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,404,428 cells, 1,259,974 flops, 1,585 RAM macros, 1,752,776 um2. Worst setup slack -204.2 ps (`u_post/u_out/read_ptr_r` to `u_post/acc_done_r`), 39,588 failing endpoints, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged; table below. | `make synth BUILD=server`, `make sta BUILD=server` |
+| Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,140,368 cells, 360,854 flops, 396 RAM macros, 459,316 um2. Worst setup slack -202.2 ps (`u_feed/table_r` to `u_feed/u_port_a/i_op`), 9,161 failing endpoints, all on paths that start in the feeder, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged, after which the feeder alone meets the clock with +302.0 ps; table below. | `make synth BUILD=edge`, `make sta BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (958 of 964 points), branches 98.8 % (1,830 of 1,852), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the `.ci/run` of the CI table) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in the `.ci/run` of the CI table. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 108 rows on the fault-injection testbench with coverage; top_rate_int8 and top_rate_e4m3 are known failures. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, 77 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the server list (then 41 tests) last ran whole on it on the RTL before the protected accumulator stash, where all passed, and 29 of the 30 tests of the server long list passed on the same RTL; top_port_limits (about 2.5 million cycles) has no verdict there. Neither list has run on the server build with MXFP4 at full rate. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 108 rows on the fault-injection testbench with coverage; top_rate_int8 and top_rate_e4m3 are known failures. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, 77 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the server list (46 tests) on the tree with MXFP4 at full rate, before the feeder, accumulator and timing changes of this release: 45 pass and top_context_reuse_isolation fails. The server long list has not run on this tree. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
+| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, no DRC violation, every one of 16,449 nets routed, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC); 123 minutes and 5.2 GB with two cores on a shared machine. The other eleven units have not been laid out. | `make pnr PNR_UNITS=seq`, `make pnr-check PNR_UNITS=seq` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
-### Synthesis of the server build
+### Timing
 
-Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Each unit was buffered and timed on its own at the slow corner against 1.74 ns, with the port delays of the constraints at its boundary, so paths that start or end at a unit port are pessimistic. The register-to-register column gives the worst path between the unit's own flops and RAM macros. The accumulator, array, feeder, post and scratchpad were not timed whole, and the whole design was not timed. For those units the figure in parentheses is a repeated block timed alone.
+Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Every voter keeps three flops per bit on both builds.
 
-| unit | cells | flops | RAM macros | area (um2) | worst slack (ps) | register to register (ps) | logic levels |
-|---|---|---|---|---|---|---|---|
-| acc | 2,807,018 | 419,871 | 0 | 402,546 | not timed (lane -208.6) | | 31 (lane) |
-| array | 3,280,845 | 384,599 | 0 | 460,121 | not timed (MAC cell +633.4, check cell +191.1) | | 25 (cells) |
-| cmpl | 95,411 | 18,286 | 0 | 14,009 | +432.0 | +581.8 | 5 |
-| csr | 27,866 | 4,813 | 0 | 4,201 | +214.9 | +408.5 | 18 |
-| feed | 566,900 | 175,798 | 0 | 110,726 | not timed | | |
-| post | 321,222 | 65,515 | 0 | 49,505 | not timed (lane +232.2) | | 21 (lane) |
-| ras | 26,414 | 4,754 | 2 | 4,410 | +132.5 | +516.6 | 23 |
-| rdma | 112,504 | 20,673 | 26 | 18,953 | -294.4 | +51.8 | 29 |
-| ring | 89,758 | 21,241 | 12 | 15,616 | +99.7 | not reported | 28 |
-| seq | 17,539 | 1,974 | 0 | 2,300 | +120.5 | +408.0 | 12 |
-| spad | 218,775 | 13,651 | 1,536 | 555,910 | not timed | | |
-| wdma | 100,474 | 16,261 | 9 | 16,396 | +239.8 | +263.5 | 18 |
-| total | 7,664,728 | 1,147,436 | 1,585 | 1,654,691 | | | |
+The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The figures come from the tree before the feeder's voted pass table and the accumulator's split were merged. The only timing exception is the false path on the reset input, whose reason is in the SDC.
 
-The parts were synthesized with `make synth BUILD=server` and timed with `make sta BUILD=server UNITS=...`, a few units at a time. The ring was timed before the register-to-register figure was added to the report, so its row has none, and its worst slack bounds it from below. Every failing path of rdma starts at its abort input (`i_ctx_abort`), which ras drives straight from a flop, so the 522 ps input delay of the constraints overstates its arrival. The accumulator lane misses in its integer-to-FP32 converter, where the leading-zero count and the normalizing shift share one stage.
+| unit | edge (ps) | edge worst path | server (ps) | server worst path |
+|---|---|---|---|---|
+| acc (lanes as models) | +157.2 | `u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` | +161.6 | same |
+| acc lane alone | -139.9 | half column register through the block sum and the join add into `sum_in_r` | +47.5 | same |
+| array (cells as models) | +1,242.9 | `g_row[31].u_chk/o_bsum` to `check_mask_r` | +1,173.4 | same |
+| cmpl | +688.7 | `fail_slot` to `outstanding_r` | +581.8 | `fail_slot` to `cw_r` |
+| csr | +573.3 | queue event to `counter_value` | +399.5 | same |
+| feed | -202.3 | pass table correction to `u_port_a/i_op`, and to `fill_r` | -203.8 | same |
+| post | +305.8 | `u_out/read_ptr_r` to `acc_done_r` | -204.2 | same, through the staging-line merge |
+| ras | +537.8 | `u_log/rd_ptr_r` to `u_log/job_entry` | +516.6 | `u_log/rd_ptr_r` to `u_log/job_head_r` |
+| rdma | +220.0 | `u_slots/busy_r` to `u_slots/pending_r` | +87.8 | `u_slots/live_r` to `u_track/next_r` |
+| ring | +261.1 | `u_poll/own_err` to `u_poll/fetched_r` | +99.9 | same |
+| seq | +409.4 | `u_issue/ent_valid_r` to `half_cnt_r` | +408.0 | same |
+| spad | +710.6 | response address to the bank address | +506.4 | response valid to `u_corr/count_r` |
+| wdma | +273.2 | burst FIFO read pointer to `u_read/filled_r` | +253.5 | row to the burst FIFO memory |
+| whole design | -202.2 | `u_feed/table_r` to `u_feed/u_port_a/i_op` | -204.2 | `u_post/u_out/read_ptr_r` to `u_post/acc_done_r` |
 
-### Synthesis of the edge build
-
-The edge build was synthesized and timed the same way, every unit on its own. The accumulator and post were not timed whole, because the accumulator's buffering step was stopped after 26 minutes, and the whole design was not timed.
-
-| unit | cells | flops | RAM macros | area (um2) | worst slack (ps) | register to register (ps) | logic levels |
-|---|---|---|---|---|---|---|---|
-| acc | 662,092 | 106,660 | 0 | 96,433 | not timed (lane +26.2) | | 30 (lane) |
-| array | 569,077 | 75,475 | 0 | 83,023 | +1,079.8 with cell models (MAC cell +800.9, check cell +369.5) | +1,336.1 | 23 (cells) |
-| cmpl | 47,914 | 9,452 | 0 | 7,129 | +419.6 | +688.6 | 5 |
-| csr | 20,277 | 3,357 | 0 | 3,036 | +256.8 | +579.2 | 17 |
-| feed | 144,572 | 41,978 | 0 | 27,354 | -415.8 | -415.8 | 32 |
-| post | 159,767 | 33,929 | 0 | 24,954 | not timed (lane +230.3) | | 21 (lane) |
-| ras | 31,579 | 6,025 | 0 | 4,755 | +113.8 | +537.3 | 23 |
-| rdma | 88,780 | 18,019 | 2 | 13,863 | -110.1 | +256.9 | 25 |
-| ring | 88,487 | 21,426 | 0 | 14,591 | +211.7 | +261.1 | 8 |
-| seq | 17,482 | 1,950 | 0 | 2,297 | +220.1 | +409.4 | 11 |
-| spad | 95,621 | 7,216 | 384 | 144,495 | +21.6 | +696.4 | 14 |
-| wdma | 77,813 | 12,402 | 10 | 13,510 | +222.8 | +222.8 | 23 |
-| total | 2,003,463 | 337,889 | 396 | 435,439 | | | |
-
-Measured with `make synth BUILD=edge`. rdma fails only on paths from its abort and queue-kill inputs (`i_ctx_abort`, `i_q_kill`), which ras drives from a flop and from a decode of its queue state. The feeder's failing paths run from the voted control of a port's response FIFO, through the check of the head word, into the fill flags of the transpose buffer.
+The whole design fails on three kinds of path beyond the units' own: the pass-table correction of the feeder through its context-idle output into the finalize arbiter of ras (edge -94.2 ps, server -101.4 ps), and the request of feeder port B through the scratchpad bank arbiter's ready into the write engine's issue queue (edge -44.6 ps, server -50.4 ps). The voted pass table removes the correction from the first and from the feeder's own paths; the feeder alone then meets the clock with +302.0 ps on the edge build (`syn/synth.tcl` and `syn/sta.tcl` on `abx_feed`). The whole design has not been timed again since.
 
 ### Formal proofs
 
