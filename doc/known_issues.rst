@@ -3,7 +3,9 @@ Known issues
 
 This is the one list of failing tests, missed or unmeasured targets and
 features not yet built. Each line gives the reason. A test listed here still
-runs, and ``dv/tests/known_failures.list`` keeps it from failing the run.
+runs, and ``dv/tests/known_failures.list`` (for the server suites
+of ``make long`` and ``make perf``, ``dv/tests/known_failures_server.list``)
+keeps it from failing the run.
 
 Failing tests
 -------------
@@ -103,19 +105,15 @@ Targets not met or not measured
        (``dv/unit/wdma/run.sh``, store_throughput). Rows with a pitch larger
        than the row length still take one burst each, and joins stop between
        row blocks and between descriptors.
-   * - CI within half an hour, and within 100 minutes on two cores
-     - Missed. One run of ``.ci/run`` on a clean clone with an empty HOME
-       took 2,612 s on eight cores against the 1,800 s aimed at, and 16,941 s
-       of CPU time, so two cores need at least 8,470 s (141 minutes) against
-       the 100 minutes aimed at. ``taskset -c 0,1 bash .ci/run`` has not been
-       run. The long poles are the three top-level testbench builds (1,218
-       to 1,434 s each with three compile jobs, while the other targets
-       compile beside them), the top-level suites (about 5,200 s of CPU
-       together), the mutant rows (3,937 s of CPU) and coverage (1,959 s of
-       CPU). The server list runs in CI on the wide build, and suite
-       top_small and ``make coverage`` share one instrumented small build and
-       run. The run was made before the last fixes to the upset tests and the
-       walker proof's time limit (see README).
+   * - CI within half an hour on eight cores
+     - Missed after two attempts. The best run on eight cores is the CI run
+       of the previous landing, 2,466 s against the 1,800 s aimed at. On
+       this tree ``.ci/run`` on six cores (``taskset -c 2-7``, on a clean
+       clone with an empty HOME, while a two-core run held the other two cores
+       for its first 21 minutes) took
+       2,169 s (9,391 s of CPU), and the test target alone took 2,154 s,
+       with the accumulator unit testbench last. Within 100 minutes on two
+       cores is met (README).
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------

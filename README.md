@@ -51,23 +51,31 @@ The test command, which CI runs through `.ci/run`, is:
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` starts the six targets side by side and adds their results into one `N passed, N failed` line, and it prints the wall time and CPU time of each target. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory side by side. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes. Each row names the shortest test command that was seen to kill it, a unit testbench on one build (one random seed for the sequencer).
+`.ci/run` adds the results of the six targets into one `N passed, N failed` line, and it prints the wall time and CPU time of each target. On a machine with six cores or more it starts the six targets side by side. On fewer cores it runs them in two lanes, test and then coverage in one, and lint, elab, formal and mutants one after another in the other, with one suite and one test at a time, so that each simulation gets close to a whole core. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory. The top-level testbench compiles the design at -O1 and the files that hold only the tests' initial processes at -O0, because the tests are a quarter of the C++ and took more than half of its compile time. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes. Each row names the shortest test command that was seen to kill it, a unit testbench on one build (one random seed for the sequencer), without C++ optimization where its test is short.
 
 CI runs three builds at the top level:
 
-- small: the small list and the upset tests with a 50-upset campaign sample (`dv/tests/small.list`, `dv/tests/fault_small.list`), on the fault-injection testbench with the cover properties and coverage instrumentation (suite top_small, `dv/cov/run.sh -t`). `make coverage` in CI reads the data of that run instead of building and running the list again, so one build serves both targets.
+- small: the small list and the upset tests with a 50-upset campaign sample (`dv/tests/small.list`, `dv/tests/fault_small.list`), on the fault-injection testbench with the cover properties and coverage instrumentation (suite top_small, `dv/cov/run.sh -t`).
 - wide: the server list (`dv/tests/server.list`) on a reduced build with the server build's 512-bit port, eight queues, all four formats and 32 columns, on 8 rows (`rtl/abx_wide.f`, suite top_wide). A 16-cycle MXFP4 block fills a half row's drain tree exactly as it does on the server build.
 - edge: the edge list (`dv/tests/edge.list`, suite top_edge).
 
+The unit testbenches run in `make test` on the small build with coverage instrumentation and without C++ optimization, and on the edge and server builds optimized. `make coverage` in CI reads the data of suite top_small and of the units' small builds instead of building and running them again, so one build serves both targets.
+
 The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench takes about 20 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the tree with MXFP4 at full rate and before the feeder, accumulator and timing changes of this release: 45 of its 46 tests passed, every MXFP4 and E4M3 test with D equal to the model, and top_context_reuse_isolation failed (`doc/known_issues.rst`).
 
-The table gives the compile and run time of each top-level build in one run of `.ci/run` on a clean clone with an empty HOME, on eight cores, where the six targets ran side by side (for the first few minutes beside two other simulations). The whole run took 2,612 s of wall time and 16,941 s of CPU time (user and system, `/usr/bin/time -v`), so two cores need at least 8,470 s. Eleven checks of that run failed, and the tree was then changed: eight upset tests named stash registers that the library FIFO renamed, one upset test did not accept the writeback parity failure that the specification gives, the walker proof hit its time limit while it shared the cores, and coverage failed with those tests. The fixes were checked on their own (the upset tests of `dv/tests/fault_small.list`, 22 of 22, and `make formal`), and the whole run was not repeated.
+`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 4,794 s of wall time (79.9 minutes, target 100) and 8,456 s of CPU time (user and system, `/usr/bin/time -v`), with 1,882 passed and 0 failed. It ran on the tree of the CI changes, before the feeder, accumulator, timing, layout and formal changes of this release were merged, while other jobs used the other six cores. The lane of lint, elab, formal and mutants ended after 2,502 s, and the test lane set the total. On the final tree, `taskset -c 2-7 bash .ci/run` (six cores, so the six targets ran side by side) on a clean clone with an empty HOME took 2,169 s of wall time and 9,391 s of CPU time, with 1,929 passed and 0 failed, against the 30 minutes aimed at for eight cores (`doc/known_issues.rst`). The test target set that total (2,154 s), with the accumulator unit testbench last.
 
-| CI build | suite | compile | whole suite | measured by |
-|---|---|---|---|---|
-| small, fault-injection testbench with coverage | top_small | 1,434 s wall, 1,106 s CPU | 1,718 s wall, 1,800 s CPU | `.ci/run` |
-| wide | top_wide | 1,260 s wall, 960 s CPU | 1,430 s wall, 1,193 s CPU, 46 of 46 pass | `.ci/run` |
-| edge | top_edge | 1,218 s wall, 892 s CPU | 1,923 s wall, 2,185 s CPU, 77 pass and 2 known failures | `.ci/run` |
+| CI target or build, two-core run | compile | whole |
+|---|---|---|
+| top_small (small, fault-injection testbench with coverage) | 416 s wall, 409 s CPU | 1,087 s wall, 942 s CPU |
+| top_wide (wide) | 274 s wall, 299 s CPU | 470 s wall, 448 s CPU, 46 of 46 pass |
+| top_edge (edge) | 229 s wall, 258 s CPU | 1,034 s wall, 1,001 s CPU, 77 pass and 2 known failures |
+| test (the three suites above and the unit testbenches) | | 4,788 s wall, 5,786 s CPU |
+| mutants (29 rows) | | 1,818 s wall, 1,964 s CPU |
+| elab | | 331 s wall, 327 s CPU |
+| formal | | 189 s wall, 207 s CPU |
+| lint | | 164 s wall, 163 s CPU |
+| coverage (reads the data of test) | | 6 s |
 
 | target | what it runs | in CI |
 |---|---|---|
@@ -108,10 +116,10 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,404,428 cells, 1,259,974 flops, 1,585 RAM macros, 1,752,776 um2. Worst setup slack -204.2 ps (`u_post/u_out/read_ptr_r` to `u_post/acc_done_r`), 39,588 failing endpoints, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged; table below. | `make synth BUILD=server`, `make sta BUILD=server` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,140,368 cells, 360,854 flops, 396 RAM macros, 459,316 um2. Worst setup slack -202.2 ps (`u_feed/table_r` to `u_feed/u_port_a/i_op`), 9,161 failing endpoints, all on paths that start in the feeder, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged, after which the feeder alone meets the clock with +302.0 ps; table below. | `make synth BUILD=edge`, `make sta BUILD=edge` |
-| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (958 of 964 points), branches 98.8 % (1,830 of 1,852), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the `.ci/run` of the CI table) |
-| Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in the `.ci/run` of the CI table. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
+| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (969 of 975 points), branches 98.6 % (1,839 of 1,866), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the six-core `.ci/run` of this tree) |
+| Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 108 rows on the fault-injection testbench with coverage; top_rate_int8 and top_rate_e4m3 are known failures. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, 77 pass and top_rate_int8 and top_rate_int4 are known failures. Server build: the server list (46 tests) on the tree with MXFP4 at full rate, before the feeder, accumulator and timing changes of this release: 45 pass and top_context_reuse_isolation fails. The server long list has not run on this tree. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 111 rows on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Server build: the server list (46 tests) on the tree with MXFP4 at full rate, before the feeder, accumulator and timing changes of this release: 45 pass and top_context_reuse_isolation fails. The server long list has not run on this tree. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, no DRC violation, every one of 16,449 nets routed, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC); 123 minutes and 5.2 GB with two cores on a shared machine. The other eleven units have not been laid out. | `make pnr PNR_UNITS=seq`, `make pnr-check PNR_UNITS=seq` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
