@@ -30,7 +30,8 @@ Every row is applied to its own copy of the tree under the build folder, never
 to the tree itself. Each test command first runs unmutated, and a row whose test
 fails there gets no verdict. A mutant is killed when its test fails, a cycle
 watchdog included. A build failure or a wall-clock time-out is no kill. A
-passed mutant is a killed one, or a survivor that the table waives.
+passed mutant is a killed one, or a survivor that the table waives. A copy's
+build folder is deleted when its test ends, unless MUTANT_KEEP_BUILDS is set.
 USAGE
 }
 
@@ -157,6 +158,10 @@ run_test() {
   ) > "$dir.log" 2>&1
   echo $? > "$dir.status.part"
   cpu_seconds "$dir.times" > "$dir.cpu"
+
+  # Drop the copy's build products to keep a whole run within a few GB of disk
+  # (MUTANT_KEEP_BUILDS=1 keeps them). Ccache still holds the objects.
+  [ -n "${MUTANT_KEEP_BUILDS:-}" ] || rm -rf "$dir/build"
   mv "$dir.status.part" "$dir.status"
 }
 
