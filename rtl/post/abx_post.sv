@@ -48,6 +48,7 @@ module abx_post
   localparam int unsigned RB_TILES_W = $clog2(TILES_N + 1);
   localparam int unsigned LOFF_W = $clog2(LINE_VALS);
   localparam int unsigned LBYTE_W = $clog2(LINE_BYTES);
+  localparam int unsigned STAGE_LINE_W = (STAGE_SLOT_LINES > 1) ? $clog2(STAGE_SLOT_LINES) : 1;
   localparam int unsigned KIND_BIAS = 0;
   localparam int unsigned KIND_SCALE = 1;
   localparam fp32_t FP32_ONE = 32'h3f80_0000;
@@ -89,6 +90,15 @@ module abx_post
     side_t                       side;
     logic [POST_LANES-1:0][31:0] data;
   } done_beat_t;
+
+  // Finished beat laid out in its staging line
+  typedef struct packed {
+    side_t                     side;
+    logic [STAGE_LINE_W-1:0]   line;
+    line_t                     data;
+    logic [LINE_BYTES-1:0]     be;
+    logic                      be_full;
+  } placed_beat_t;
 
   typedef struct packed {
     ctx_t                   ctx;
@@ -152,8 +162,11 @@ module abx_post
   logic                                                                  out_push;
   logic                                                                  out_ready;
   logic        [          CREDIT_W-1:0]                                  out_count;
+  logic                                                                  queue_valid;
+  done_beat_t                                                            queue_beat;
+  logic                                                                  queue_pop;
   logic                                                                  out_valid;
-  done_beat_t                                                            out_beat;
+  placed_beat_t                                                          out_beat;
   logic                                                                  out_pop;
 
   // Packer
@@ -165,6 +178,7 @@ module abx_post
   logic                                                                  acc_done_r;
   ctx_t                                                                  acc_ctx_r;
   logic                                                                  acc_slot_r;
+  logic        [      STAGE_LINE_W-1:0]                                  acc_line_r;
   line_addr_t                                                            acc_addr_r;
   line_t                                                                 acc_data_r;
   logic        [        LINE_BYTES-1:0]                                  acc_be_r;
@@ -429,9 +443,9 @@ module abx_post
       .i_valid(out_push),
       .o_ready(out_ready),
       .i_data ({side_out, lane_value}),
-      .o_valid(out_valid),
-      .i_ready(out_pop),
-      .o_data (out_beat),
+      .o_valid(queue_valid),
+      .i_ready(queue_pop),
+      .o_data (queue_beat),
       .o_count(out_count)
   );
 
@@ -443,7 +457,76 @@ module abx_post
     end
   end
 
-  // Place a finished beat in its staging row, densely in the output format
+  // Lay out the queue head in its staging line, densely in the output format
+  side_t                       queue_side;
+  logic [       SCOL_W-1:0]    place_col;
+  logic [            2:0]      place_bytes;
+  logic [       SCOL_W+1:0]    place_offset;
+  logic [      LBYTE_W-1:0]    place_first;
+  logic                        place_tail;
+  logic [        LBYTE_W:0]    place_end;
+  placed_beat_t                placed;
+
+  assign queue_side = queue_beat.side;
+  assign place_col = queue_side.n0[SCOL_W-1:0];
+  assign place_bytes = out_bytes(queue_side.out_fmt);
+  assign place_offset = (SCOL_W + 2)'(place_col) * (SCOL_W + 2)'(place_bytes);
+  assign place_first = place_offset[LBYTE_W-1:0];
+
+  // The beat that ends the row also writes zeros to the rest of its line. No other beat
+  // writes there, and the store reads whole lines, so a codeword left from an earlier job
+  // would otherwise come back stale or poisoned.
+  assign place_tail = SUPER_N_W'(place_col) + SUPER_N_W'(queue_side.count) == queue_side.rb_cols;
+  assign place_end = (LBYTE_W + 1)'(place_first) +
+      (LBYTE_W + 1)'(queue_side.count) * (LBYTE_W + 1)'(place_bytes);
+
+  always_comb begin
+    placed.side = queue_side;
+    placed.line = STAGE_LINE_W'(int'(queue_side.m[ROW_W-1:0]) * STAGE_ROW_LINES +
+                                (int'(place_offset) >> LBYTE_W));
+    placed.data = '0;
+    placed.be = '0;
+    for (int i = 0; i < POST_LANES; i++) begin
+      if (i < int'(queue_side.count)) begin
+        if (place_bytes == 3'd1) begin
+          placed.data[8*(int'(place_first)+i)+:8] = queue_beat.data[i][7:0];
+          placed.be[int'(place_first)+i] = 1'b1;
+        end else begin
+          placed.data[8*(int'(place_first)+4*i)+:32] = queue_beat.data[i];
+          placed.be[int'(place_first)+4*i+:4] = '1;
+        end
+      end
+    end
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (place_tail && b >= int'(place_end)) begin
+        placed.be[b] = 1'b1;
+      end
+    end
+    placed.be_full = placed.be == '1;
+  end
+
+  // Register the laid-out beat ahead of the merge. The queue read and the byte placement
+  // would otherwise sit in front of the line compare in one cycle, which misses the clock
+  // on the server build. The credits count a beat until it leaves this register.
+  assign queue_pop = queue_valid && (!out_valid || out_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid <= 1'b0;
+    end else if (queue_pop) begin
+      out_valid <= 1'b1;
+    end else if (out_pop) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      out_beat <= placed;
+    end
+  end
+
+  // Find the slot of the beat's row block, or open the free slot for it
   side_t                       beat;
   logic                        beat_aborted;
   logic                        beat_empty;
@@ -453,27 +536,19 @@ module abx_post
   logic                        beat_hit;
   logic                        beat_slot;
   logic                        free_slot;
-  logic       [     ROW_W-1:0] beat_row;
-  logic       [    SCOL_W-1:0] beat_col;
-  logic       [           2:0] beat_bytes;
-  logic       [    SCOL_W+1:0] beat_offset;
   line_addr_t                  beat_addr;
-  logic       [   LBYTE_W-1:0] beat_first;
-  line_t                       beat_data;
-  logic       [LINE_BYTES-1:0] beat_be;
-  logic                        beat_tail;
-  logic       [     LBYTE_W:0] beat_end;
+  logic                        beat_same;
   logic                        slot_open;
   logic                        flush_old;
   logic                        beat_take;
+  logic                        keep_line;
   line_t                       merged_data;
   logic       [LINE_BYTES-1:0] merged_be;
+  logic                        merged_full;
 
   assign beat = out_beat.side;
   assign beat_aborted = i_ctx_abort[beat.ctx];
   assign beat_empty = beat.count == '0;
-
-  // Find the slot of the beat's row block, or open the free slot for it
   assign beat_rb_m0 = beat.m & ~16'(ARRAY_ROWS - 1);
   assign beat_st_n0 = beat.n0 & ~16'(SUPER_N - 1);
 
@@ -487,55 +562,28 @@ module abx_post
   assign beat_hit = beat_match != '0;
   assign free_slot = slot_state_r[0] != SLOT_FREE;
   assign beat_slot = beat_hit ? beat_match[1] : free_slot;
-  assign beat_row = beat.m[ROW_W-1:0];
-  assign beat_col = beat.n0[SCOL_W-1:0];
-  assign beat_bytes = out_bytes(beat.out_fmt);
-  assign beat_offset = (SCOL_W + 2)'(beat_col) * (SCOL_W + 2)'(beat_bytes);
-  assign beat_first = beat_offset[LBYTE_W-1:0];
-  assign beat_addr = line_addr_t'(STAGE_BASE + int'(beat_slot) * STAGE_SLOT_LINES +
-                                  int'(beat_row) * STAGE_ROW_LINES + (int'(beat_offset) >> LBYTE_W));
+  assign beat_addr = line_addr_t'(STAGE_BASE + int'(beat_slot) * STAGE_SLOT_LINES + int'(out_beat.line));
 
-  // The beat that ends the row also writes zeros to the rest of its line. No other beat
-  // writes there, and the store reads whole lines, so a codeword left from an earlier job
-  // would otherwise come back stale or poisoned.
-  assign beat_tail = SUPER_N_W'(beat_col) + SUPER_N_W'(beat.count) == beat.rb_cols;
-  assign beat_end = (LBYTE_W + 1)'(beat_first) + (LBYTE_W + 1)'(beat.count) * (LBYTE_W + 1)'(beat_bytes);
-
-  always_comb begin
-    beat_data = '0;
-    beat_be   = '0;
-    for (int i = 0; i < POST_LANES; i++) begin
-      if (i < int'(beat.count)) begin
-        if (beat_bytes == 3'd1) begin
-          beat_data[8*(int'(beat_first)+i)+:8] = out_beat.data[i][7:0];
-          beat_be[int'(beat_first)+i] = 1'b1;
-        end else begin
-          beat_data[8*(int'(beat_first)+4*i)+:32] = out_beat.data[i];
-          beat_be[int'(beat_first)+4*i+:4] = '1;
-        end
-      end
-    end
-    for (int b = 0; b < LINE_BYTES; b++) begin
-      if (beat_tail && b >= int'(beat_end)) begin
-        beat_be[b] = 1'b1;
-      end
-    end
-  end
+  // Compare the line within the slot and the slot apart, which equals the address compare
+  assign beat_same = out_beat.line == acc_line_r && beat_slot == acc_slot_r;
 
   // Merge beats of one staging line; flush a line when the next beat leaves it. An empty
   // beat only opens its row block.
   assign slot_open = beat_hit || slot_state_r[free_slot] == SLOT_FREE;
   assign flush_old = acc_valid_r && (acc_done_r || (out_valid && !beat_aborted && !beat_empty &&
-                                                    slot_open && beat_addr != acc_addr_r) ||
+                                                    slot_open && !beat_same) ||
                                      i_ctx_abort[acc_ctx_r]);
   assign beat_take = out_valid && !beat_aborted && slot_open &&
       (beat_empty || !acc_valid_r || (flush_old && wq_ready) ||
-       (!acc_done_r && beat_addr == acc_addr_r));
+       (!acc_done_r && beat_same));
   assign out_pop = out_valid && (beat_aborted || beat_take);
-  assign merged_data = (acc_valid_r && !flush_old) ? (acc_data_r & ~be_mask(
-      beat_be
-  )) | beat_data : beat_data;
-  assign merged_be = (acc_valid_r && !flush_old) ? acc_be_r | beat_be : beat_be;
+  assign keep_line = acc_valid_r && !flush_old;
+  assign merged_data = keep_line ? (acc_data_r & ~be_mask(out_beat.be)) | out_beat.data :
+      out_beat.data;
+  assign merged_be = keep_line ? acc_be_r | out_beat.be : out_beat.be;
+
+  // Decide a full line on both inputs of the merge, so the compare only picks the result
+  assign merged_full = keep_line ? (acc_be_r | out_beat.be) == '1 : out_beat.be_full;
 
   function automatic line_t be_mask(logic [LINE_BYTES-1:0] be);
     line_t mask;
@@ -568,6 +616,7 @@ module abx_post
       acc_done_r <= 1'b0;
       acc_ctx_r <= '0;
       acc_slot_r <= 1'b0;
+      acc_line_r <= '0;
       acc_addr_r <= '0;
       acc_be_r <= '0;
     end else begin
@@ -576,9 +625,10 @@ module abx_post
       end
       if (beat_take && !beat_empty) begin
         acc_valid_r <= 1'b1;
-        acc_done_r <= beat.row_last || merged_be == '1;
+        acc_done_r <= beat.row_last || merged_full;
         acc_ctx_r <= beat.ctx;
         acc_slot_r <= beat_slot;
+        acc_line_r <= out_beat.line;
         acc_addr_r <= beat_addr;
         acc_be_r <= merged_be;
       end
