@@ -151,8 +151,21 @@ module abx_ras_ctx
     end
   end
 
-  // Final once every unit is idle, units having taken nothing new since the abort or store
-  assign o_ready = open_job && i_all_idle && (failed_r || stored_r);
+  // Final once every unit is idle, units having taken nothing new since the abort or store.
+  // The idle report is registered first, because the feeder's part of it arrives late in
+  // the cycle. That is safe because no unit takes new work for a stored or aborted job, so
+  // the report is still true a cycle later.
+  logic settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= 1'b0;
+    end else begin
+      settled_r <= !i_release && i_all_idle && (failed_r || stored_r);
+    end
+  end
+
+  assign o_ready = open_job && settled_r;
   assign o_abort = abort_r;
   assign o_code = failed_r ? code_r : ST_OK;
   assign o_detail = detail_r;
@@ -172,6 +185,8 @@ module abx_ras_ctx
   assert property (i_release |-> selected_r && i_all_idle);
   assert property (selected_r |-> i_all_idle);
   assert property (i_select |-> o_ready);
+  // The registered idle report never goes stale
+  assert property (o_ready |-> i_all_idle);
   // The watchdog stops at the budget
   assert property (budget_hit_r && !i_release |=> $stable(units_r));
   assert property (i_budget != '0 && units_r == i_budget && !i_release |=> units_r == $past(
