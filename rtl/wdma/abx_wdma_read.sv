@@ -123,8 +123,22 @@ module abx_wdma_read
   logic                         flush_r;
   logic                         issue_done;
   logic                         sp_accept;
+  logic                         issue_read;
+  logic                         issue_emit;
   logic                         token_valid;
   wr_token_t                    token;
+
+  // Request slice in front of the scratchpad
+  typedef struct packed {
+    wr_token_t  token;
+    line_addr_t addr;
+  } sp_entry_t;
+
+  logic                         slice_ready;
+  sp_entry_t                    slice_in;
+  logic                         slice_valid;
+  sp_entry_t                    slice_head;
+  logic                         slice_pop;
 
   // Line pipe and realignment
   logic                         pipe_valid;
@@ -258,10 +272,10 @@ module abx_wdma_read
 
   // Read the row's staging lines, then a beat without a line if the row
   // ends in one more beat than it has lines
-  assign issue_done = issue_valid_r
+  assign issue_done = issue_emit
                       && (issue_r.end_only ? 1'b1
                           : flush_r ? 1'b1
-                          : (sp_accept && last_line_r && !issue_r.extra));
+                          : (last_line_r && !issue_r.extra));
 
   // Queue each reserved row for the issue stage. The queue keeps the
   // scratchpad ready out of the reservation, because that ready comes from
@@ -312,7 +326,11 @@ module abx_wdma_read
         issue_valid_r <= 1'b0;
       end
       // A dead row skipped beside the last read must not cancel the flush beat
-      flush_r <= sp_accept && last_line_r && issue_r.extra;
+      if (sp_accept && last_line_r && issue_r.extra) begin
+        flush_r <= 1'b1;
+      end else if (issue_emit) begin
+        flush_r <= 1'b0;
+      end
     end
   end
 
@@ -327,18 +345,12 @@ module abx_wdma_read
     end
   end
 
-  assign o_sp_valid = issue_valid_r && !issue_r.end_only && !flush_r;
-  assign sp_accept  = o_sp_valid && i_sp_ready;
-
-  always_comb begin
-    o_sp_req = '0;
-    o_sp_req.we = 1'b0;
-    o_sp_req.addr = line_addr_t'(STAGE_BASE + int'(issue_r.slot) * STAGE_SLOT_LINES
-                                 + int'(issue_r.row) * STAGE_ROW_LINES + int'(line_r));
-  end
-
-  // Token for every accepted read, flush beat and block end
-  assign token_valid = sp_accept || (issue_valid_r && (issue_r.end_only || flush_r));
+  // Each step of the issue stage hands one token to the slice: a line read, a flush beat
+  // or a block end
+  assign issue_read = issue_valid_r && !issue_r.end_only && !flush_r;
+  assign issue_emit = issue_valid_r && slice_ready;
+  assign sp_accept  = issue_emit && issue_read;
+  assign token_valid = issue_emit;
 
   always_comb begin
     token.read = sp_accept;
@@ -356,14 +368,43 @@ module abx_wdma_read
     token.job_last = issue_r.job_last;
   end
 
+  // Pass reads and their tokens through a register slice in order. The scratchpad's ready
+  // comes late in the cycle from the bank arbiter, after the other requesters' addresses,
+  // so it only moves the slice and the token pipe, never the issue stage.
+  assign slice_in.token = token;
+  assign slice_in.addr = line_addr_t'(STAGE_BASE + int'(issue_r.slot) * STAGE_SLOT_LINES
+                                      + int'(issue_r.row) * STAGE_ROW_LINES + int'(line_r));
+
+  abx_reg_slice #(
+      .WIDTH($bits(sp_entry_t))
+  ) u_sp_slice (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(token_valid),
+      .o_ready(slice_ready),
+      .i_data (slice_in),
+      .o_valid(slice_valid),
+      .i_ready(slice_pop),
+      .o_data (slice_head)
+  );
+
+  assign o_sp_valid = slice_valid && slice_head.token.read;
+  assign slice_pop = slice_valid && (!slice_head.token.read || i_sp_ready);
+
+  always_comb begin
+    o_sp_req = '0;
+    o_sp_req.we = 1'b0;
+    o_sp_req.addr = slice_head.addr;
+  end
+
   abx_pipe #(
       .WIDTH ($bits(wr_token_t)),
       .STAGES(SPAD_RD_LAT)
   ) u_token_pipe (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(token_valid),
-      .i_data (token),
+      .i_valid(slice_pop),
+      .i_data (slice_head.token),
       .o_valid(pipe_valid),
       .o_data (pipe_token)
   );
