@@ -55,6 +55,12 @@ module abx_acc_lane
   logic   [       SLOTS-1:0]                                bad_set;
 
   // Fold paths, one per half row
+  logic   [DRAIN_HALVES-1:0]                                block_valid;
+  logic   [DRAIN_HALVES-1:0][     CHK_W-1:0]                block_sum;
+  logic   [DRAIN_HALVES-1:0][    SLOT_W-1:0]                block_owner;
+  logic   [DRAIN_HALVES-1:0][PASS_SEQ_W-1:0]                block_seq;
+  logic   [DRAIN_HALVES-1:0]                                block_last;
+  logic   [DRAIN_HALVES-1:0][    SLOT_W-1:0]                block_cur;
   logic   [DRAIN_HALVES-1:0]                                half_sum_valid;
   logic   [DRAIN_HALVES-1:0][     CHK_W-1:0]                half_sum;
   logic   [DRAIN_HALVES-1:0][    SLOT_W-1:0]                half_owner;
@@ -85,12 +91,12 @@ module abx_acc_lane
         .i_row_scale (i_row_scale),
         .o_col       (o_col[h]),
         .o_mx_ptr    (o_mx_ptr[h]),
-        .o_cur       (half_cur[h]),
-        .o_sum_valid (half_sum_valid[h]),
-        .o_sum       (half_sum[h]),
-        .o_sum_owner (half_owner[h]),
-        .o_sum_seq   (half_seq[h]),
-        .o_sum_last  (half_last[h]),
+        .o_cur       (block_cur[h]),
+        .o_sum_valid (block_valid[h]),
+        .o_sum       (block_sum[h]),
+        .o_sum_owner (block_owner[h]),
+        .o_sum_seq   (block_seq[h]),
+        .o_sum_last  (block_last[h]),
         .o_arrived   (half_arrived[h]),
         .o_settled   (half_settled[h]),
         .o_bad_set   (half_bad_set[h]),
@@ -98,14 +104,41 @@ module abx_acc_lane
     );
   end
 
-  // Register the check value
+  // Register both halves' block sums before the join. The half's block add and the join
+  // add do not fit in one cycle together. The check value and the current slot of the
+  // second half take the same extra cycle, so the pairing sees them in the same order.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_sum_valid <= '0;
+      half_cur <= '0;
+    end else begin
+      half_sum_valid <= block_valid;
+      half_cur <= block_cur;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < DRAIN_HALVES; h++) begin
+      if (block_valid[h]) begin
+        half_sum[h]   <= block_sum[h];
+        half_owner[h] <= block_owner[h];
+        half_seq[h]   <= block_seq[h];
+        half_last[h]  <= block_last[h];
+      end
+    end
+  end
+
+  // Register the check value, twice to match the block sums
+  chk_t chk_in_r;
   chk_t chk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      chk_in_r <= '0;
       chk_r <= '0;
     end else begin
-      chk_r <= i_chk;
+      chk_in_r <= i_chk;
+      chk_r <= chk_in_r;
     end
   end
 
@@ -309,6 +342,8 @@ module abx_acc_lane
     for (int s = SLOTS - 1; s >= 0; s--) begin
       fold_done[s] = i_slot[s].active && half_arrived[0][s] && half_arrived[1][s] &&
           half_settled[0][s] && half_settled[1][s] &&
+          !(half_sum_valid[0] && half_owner[0] == SLOT_W'(s)) &&
+          !(half_sum_valid[1] && half_owner[1] == SLOT_W'(s)) &&
           !(first_valid_r && first_owner_r == SLOT_W'(s)) &&
           !(sum_in_valid && sum_in_owner_r == SLOT_W'(s)) &&
           !(sum_hold_valid_r && sum_hold_owner_r == SLOT_W'(s));
