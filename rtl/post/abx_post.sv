@@ -86,8 +86,18 @@ module abx_post
     logic                  vec_half;
   } slot_t;
 
+  // Place of a finished beat in its staging line
+  typedef struct packed {
+    logic [STAGE_LINE_W-1:0] line;
+    logic [LBYTE_W-1:0]      first;
+    logic [LBYTE_W:0]        data_end;
+    logic                    tail;
+    logic                    full;
+  } place_t;
+
   typedef struct packed {
     side_t                       side;
+    place_t                      place;
     logic [POST_LANES-1:0][31:0] data;
   } done_beat_t;
 
@@ -157,6 +167,7 @@ module abx_post
   logic        [        POST_LANES-1:0]                                  lane_valid;
   logic        [        POST_LANES-1:0][          31:0]                  lane_value;
   logic                                                                  side_valid;
+  place_t                                                                side_place;
   side_t                                                                 side_in;
   side_t                                                                 side_out;
   logic                                                                  out_push;
@@ -442,7 +453,7 @@ module abx_post
       .i_rst_n(i_rst_n),
       .i_valid(out_push),
       .o_ready(out_ready),
-      .i_data ({side_out, lane_value}),
+      .i_data ({side_out, side_place, lane_value}),
       .o_valid(queue_valid),
       .i_ready(queue_pop),
       .o_data (queue_beat),
@@ -457,52 +468,55 @@ module abx_post
     end
   end
 
-  // Lay out the queue head in its staging line, densely in the output format
-  side_t                       queue_side;
-  logic [       SCOL_W-1:0]    place_col;
-  logic [            2:0]      place_bytes;
-  logic [       SCOL_W+1:0]    place_offset;
-  logic [      LBYTE_W-1:0]    place_first;
-  logic                        place_tail;
-  logic [        LBYTE_W:0]    place_end;
-  placed_beat_t                placed;
+  // Work out the beat's place in its staging line as it leaves the lanes, densely in the
+  // output format. The beat that ends the row also writes zeros to the rest of its line.
+  // No other beat writes there, and the store reads whole lines, so a codeword left from
+  // an earlier job would otherwise come back stale or poisoned.
+  logic [SCOL_W-1:0] place_col;
+  logic [       2:0] place_bytes;
+  logic [SCOL_W+1:0] place_offset;
 
-  assign queue_side = queue_beat.side;
-  assign place_col = queue_side.n0[SCOL_W-1:0];
-  assign place_bytes = out_bytes(queue_side.out_fmt);
+  assign place_col = side_out.n0[SCOL_W-1:0];
+  assign place_bytes = out_bytes(side_out.out_fmt);
   assign place_offset = (SCOL_W + 2)'(place_col) * (SCOL_W + 2)'(place_bytes);
-  assign place_first = place_offset[LBYTE_W-1:0];
 
-  // The beat that ends the row also writes zeros to the rest of its line. No other beat
-  // writes there, and the store reads whole lines, so a codeword left from an earlier job
-  // would otherwise come back stale or poisoned.
-  assign place_tail = SUPER_N_W'(place_col) + SUPER_N_W'(queue_side.count) == queue_side.rb_cols;
-  assign place_end = (LBYTE_W + 1)'(place_first) +
-      (LBYTE_W + 1)'(queue_side.count) * (LBYTE_W + 1)'(place_bytes);
+  always_comb begin
+    side_place.line = STAGE_LINE_W'(int'(side_out.m[ROW_W-1:0]) * STAGE_ROW_LINES +
+                                    (int'(place_offset) >> LBYTE_W));
+    side_place.first = place_offset[LBYTE_W-1:0];
+    side_place.data_end = (LBYTE_W + 1)'(side_place.first) +
+        (LBYTE_W + 1)'(side_out.count) * (LBYTE_W + 1)'(place_bytes);
+    side_place.tail = SUPER_N_W'(place_col) + SUPER_N_W'(side_out.count) == side_out.rb_cols;
+    side_place.full = side_place.first == '0 &&
+        (side_place.tail || side_place.data_end >= (LBYTE_W + 1)'(LINE_BYTES));
+  end
+
+  // Lay out the queue head's bytes
+  side_t        queue_side;
+  place_t       queue_place;
+  placed_beat_t placed;
+
+  assign queue_side  = queue_beat.side;
+  assign queue_place = queue_beat.place;
 
   always_comb begin
     placed.side = queue_side;
-    placed.line = STAGE_LINE_W'(int'(queue_side.m[ROW_W-1:0]) * STAGE_ROW_LINES +
-                                (int'(place_offset) >> LBYTE_W));
+    placed.line = queue_place.line;
+    placed.be_full = queue_place.full;
     placed.data = '0;
-    placed.be = '0;
     for (int i = 0; i < POST_LANES; i++) begin
       if (i < int'(queue_side.count)) begin
-        if (place_bytes == 3'd1) begin
-          placed.data[8*(int'(place_first)+i)+:8] = queue_beat.data[i][7:0];
-          placed.be[int'(place_first)+i] = 1'b1;
+        if (out_bytes(queue_side.out_fmt) == 3'd1) begin
+          placed.data[8*(int'(queue_place.first)+i)+:8] = queue_beat.data[i][7:0];
         end else begin
-          placed.data[8*(int'(place_first)+4*i)+:32] = queue_beat.data[i];
-          placed.be[int'(place_first)+4*i+:4] = '1;
+          placed.data[8*(int'(queue_place.first)+4*i)+:32] = queue_beat.data[i];
         end
       end
     end
     for (int b = 0; b < LINE_BYTES; b++) begin
-      if (place_tail && b >= int'(place_end)) begin
-        placed.be[b] = 1'b1;
-      end
+      placed.be[b] = b >= int'(queue_place.first) &&
+          (b < int'(queue_place.data_end) || queue_place.tail);
     end
-    placed.be_full = placed.be == '1;
   end
 
   // Register the laid-out beat ahead of the merge. The queue read and the byte placement
