@@ -98,6 +98,14 @@ function automatic int flop_width(int flop);
 `endif
 endfunction
 
+// Let the logic behind a register written through VPI settle before the next edge. The
+// simulator updates that logic only at its next evaluation, and assertions sample at the
+// edge the values of the time step before it, so without this step they see the new
+// register beside stale logic (a flipped tag with its parity check still quiet).
+task automatic settle_upset();
+  #1ps;
+endtask
+
 // Invert one register bit in mid-cycle, at the next falling edge or, when the
 // caller already stands on one, at once
 task automatic upset(int flop, int bit_index, bit now = 0);
@@ -105,6 +113,7 @@ task automatic upset(int flop, int bit_index, bit now = 0);
   if (!now) @(negedge clk);
   if (abx_fault_flip(flop, bit_index) != 0)
     abx_tb_report::error($sformatf("upset of %s bit %0d refused", abx_fault_name(flop), bit_index));
+  settle_upset();
 `endif
 endtask
 
@@ -380,6 +389,10 @@ task automatic test_fault_campaign();
   dut_memory();
   if (!fault_setup()) return;
 
+  // Let RTL assertions fail without failing the range, because random upsets break the
+  // invariants they check and the campaign classifies each upset by its job instead
+  allow_simulator_errors = 1'b1;
+
   // List the sample when asked
   if ($test$plusargs("FAULT_LIST"))
     for (int f = 0; f < flop_count(); f++)
@@ -459,6 +472,7 @@ task automatic stuck_at(int flop, int bit_index, bit level);
 `ifdef ABX_TB_FAULT
     if (!first && stuck_active && (abx_fault_peek(flop, bit_index) != 0) != level) stuck_fights++;
     void'(abx_fault_set(flop, bit_index, level));
+    settle_upset();
 `endif
     first = 0;
   end

@@ -297,6 +297,7 @@ module abx_tb_top;
   longint unsigned watchdog_limit = 2_000_000;
   longint unsigned progress_every = 100_000;
   bit expect_protocol_errors = 1'b0;
+  bit allow_simulator_errors = 1'b0;
   abx_axil_drv axil;
   abx_model_hook model;
   abx_scoreboard scoreboard;
@@ -342,8 +343,22 @@ module abx_tb_top;
     u_mem.cfg.check_id_map = 1;
   endfunction
 
+  // Errors the simulator has counted, failed RTL assertions among them. Upset tests raise
+  // the error limit and go on past a failure, so the verdict reads the count.
+  function automatic int unsigned simulator_errors();
+`ifdef VERILATOR
+    return $c32("Verilated::threadContextp()->errorCount()");
+`else
+    return 0;
+`endif
+  endfunction
+
   // Print the verdict and stop
   function automatic void finish_test(string reason = "");
+    int unsigned sim_errors = simulator_errors();
+`ifndef VERILATOR
+    if (reason == "") reason = "the simulator error count cannot be read";
+`endif
     if (reason == "" && u_mem.stats.protocol_errors != 0 && !expect_protocol_errors)
       reason = $sformatf(
           "%0d AXI protocol errors, first %s",
@@ -354,6 +369,11 @@ module abx_tb_top;
       reason = $sformatf(
           "%0d errors, first: %s", abx_tb_report::errors, abx_tb_report::first_error
       );
+    if (sim_errors != 0)
+      $display("[%0t] simulator: %0d errors%s", $time, sim_errors,
+               allow_simulator_errors ? ", allowed in this test" : "");
+    if (reason == "" && sim_errors != 0 && !allow_simulator_errors)
+      reason = $sformatf("%0d simulator errors (failed assertions, see %%Error above)", sim_errors);
     $display("[%0t] memory: %s", $time, u_mem.stats.summary());
     if (monitor != null) $display("[%0t] %s", $time, monitor.summary());
     if (reason == "") $display("TEST %s PASS", test_name);
