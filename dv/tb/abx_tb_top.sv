@@ -369,9 +369,9 @@ module abx_tb_top;
       reason = $sformatf(
           "%0d errors, first: %s", abx_tb_report::errors, abx_tb_report::first_error
       );
-    if (sim_errors != 0)
-      $display("[%0t] simulator: %0d errors%s", $time, sim_errors,
-               allow_simulator_errors ? ", allowed in this test" : "");
+    if (sim_errors != 0 && allow_simulator_errors)
+      $display("[%0t] simulator: %0d errors, allowed in this test", $time, sim_errors);
+    else if (sim_errors != 0) $display("[%0t] simulator: %0d errors", $time, sim_errors);
     if (reason == "" && sim_errors != 0 && !allow_simulator_errors)
       reason = $sformatf("%0d simulator errors (failed assertions, see %%Error above)", sim_errors);
     $display("[%0t] memory: %s", $time, u_mem.stats.summary());
