@@ -166,33 +166,39 @@ pnr:
 pnr-check:
 	@python3 pnr/check.py $(PNR_OUT) $(PNR_UNITS)
 
-# Gate-level check of the small build's synthesized netlist in Icarus with the
-# platform's cell models: reset from the unknown state, then one INT8 job
-# against the reference model
-GL_BUILD := small
-GL_OUT   := $(BUILD_DIR)/gl
-GL_SYN   := $(BUILD_DIR)/synth/$(GL_BUILD)
-GL_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-            $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-IVERILOG ?= iverilog
-VVP      ?= vvp
+# Gate-level check in Icarus with the platform's cell models. The gate-level
+# build (ABX_BUILD_GL) is synthesized in one run with its RAM wrappers left as
+# behavioural arrays, then simulated from the unknown state: reset, the control
+# outputs, and one INT8 job against the reference model.
+GL_OUT     := $(abspath $(BUILD_DIR))/gl
+GL_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GL_SOURCES := $(shell cat rtl/abx_common.f) syn/gl_synth.tcl syn/asap7.tcl syn/abx_ram_sp.sv \
+              syn/abx_ram_1r1w.sv
+GL_CYCLES  ?= 20000
+IVERILOG   ?= iverilog
+VVP        ?= vvp
 
-gl:
-	@test -n "$(FLOW_HOME)" || { echo "gl: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
-	@$(MAKE) --no-print-directory BUILD=$(GL_BUILD) $(foreach part,$(SYN_PARTS),$(GL_SYN)/parts/$(part).v)
-	@cat $(foreach part,$(SYN_PARTS),$(GL_SYN)/parts/$(part).v) > $(GL_SYN)/abx_top.v
+gl: $(GL_OUT)/syn/abx_top.v
 	@mkdir -p $(GL_OUT)
+	@grep "^gl_synth: cells" $(GL_OUT)/syn/cells.txt
 	@echo "gl: job image from the reference model"
 	@gcc -std=c99 -O2 -Wall -Wextra -pedantic -Werror -Idv/model dv/gl/abx_gl_job.c \
 	  dv/model/abx_model.c dv/model/abx_model_job.c -lm -o $(GL_OUT)/abx_gl_job
 	@$(GL_OUT)/abx_gl_job $(GL_OUT)/image.hex $(GL_OUT)/expect.hex $(GL_OUT)/checks.txt
-	@echo "gl: icarus build of the $(GL_BUILD) netlist"
-	@$(IVERILOG) -g2012 -o $(GL_OUT)/abx_gl_tb.vvp -s abx_gl_tb dv/gl/abx_gl_tb.sv dv/gl/abx_gl_macros.v \
-	  $(GL_SYN)/abx_top.v $(GL_CELLS) > $(GL_OUT)/build.log 2>&1 || { tail -20 $(GL_OUT)/build.log; exit 1; }
+	@echo "gl: icarus build of the netlist"
+	@$(IVERILOG) -g2012 -o $(GL_OUT)/abx_gl_tb.vvp -s abx_gl_tb dv/gl/abx_gl_tb.sv \
+	  $(GL_OUT)/syn/abx_top.v $(GL_CELLS) > $(GL_OUT)/build.log 2>&1 || { tail -20 $(GL_OUT)/build.log; exit 1; }
 	@echo "gl: running"
-	@$(VVP) -n $(GL_OUT)/abx_gl_tb.vvp +image=$(GL_OUT)/image.hex +checks=$(GL_OUT)/checks.txt \
-	  | tee $(GL_OUT)/run.log
+	@$(VVP) -n $(GL_OUT)/abx_gl_tb.vvp +image=$(GL_OUT)/image.hex +expect=$(GL_OUT)/expect.hex \
+	  +checks=$(GL_OUT)/checks.txt +cycles=$(GL_CYCLES) | tee $(GL_OUT)/run.log
 	@grep -q "^PASS abx_gl_tb" $(GL_OUT)/run.log
+
+$(GL_OUT)/syn/abx_top.v: $(GL_SOURCES)
+	@test -n "$(FLOW_HOME)" || { echo "gl: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
+	@mkdir -p $(@D)
+	@echo "gl: yosys of the gate-level build"
+	@ABX_OUT=$(@D) FLOW_HOME=$(FLOW_HOME) $(YOSYS) -q -l $(@D)/yosys.log -c syn/gl_synth.tcl
 
 # SymbiYosys proofs, then a random run of every harness in Verilator with its
 # concurrent assertions. Run with -j 2 or more to take the tasks in parallel.

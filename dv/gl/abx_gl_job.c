@@ -137,7 +137,8 @@ int main(int argc, char **argv)
 
     /* Run the job in the reference model */
     mem = abx_mem_create();
-    abx_build_small(&build);
+    /* The gate-level build has the edge build's formats and line width */
+    abx_build_edge(&build);
     abx_mem_set_beat(mem, build.beat_bytes);
     abx_mem_write(mem, 0, image, MEM_BYTES);
     regs.desc_address = DESC_ADDRESS;
@@ -164,8 +165,11 @@ int main(int argc, char **argv)
     for (uint32_t i = 0; i < JOB_M * JOB_N; i++) {
         fprintf(checks, "%04x %02x\n", D_ADDRESS + i, expect[D_ADDRESS + i]);
     }
+    /* Cycles used (status bytes 4 to 7) is checked by the testbench against its own span */
     for (uint32_t i = 0; i < 16u; i++) {
-        fprintf(checks, "%04x %02x\n", STATUS_ADDRESS + i, expect[STATUS_ADDRESS + i]);
+        if (i < 4u || i >= 8u) {
+            fprintf(checks, "%04x %02x\n", STATUS_ADDRESS + i, expect[STATUS_ADDRESS + i]);
+        }
     }
     for (uint32_t i = 0; i < 8u; i++) {
         fprintf(checks, "%04x %02x\n", USED_ADDRESS + 4u + i, expect[USED_ADDRESS + 4u + i]);

@@ -4,14 +4,14 @@
 
 module abx_gl_tb;
 
-  // Sizes of the build under test (small build)
+  // Sizes of the build under test (gate-level build)
   localparam int DATA_W = 256;
-  localparam int QUEUES = 4;
+  localparam int QUEUES = 2;
+  localparam int USER_W = 1;
   localparam int BEAT_BYTES = DATA_W / 8;
   localparam int MEM_BYTES = 65536;
   localparam int READ_LATENCY = 16;
   localparam int FIFO_DEPTH = 64;
-  localparam int CYCLE_LIMIT = 400000;
   localparam int RESET_CYCLES = 8;
 
   localparam logic [15:0] REG_STATUS = 16'h0014;
@@ -22,6 +22,11 @@ module abx_gl_tb;
   localparam logic [15:0] Q0_CTRL = 16'h1020;
   localparam logic [15:0] Q0_STATUS = 16'h1028;
   localparam logic [15:0] Q0_USED_IDX = 16'h1044;
+  localparam int OPERAND_ADDRESS = 16'h5000;
+  localparam int D_ADDRESS = 16'h8000;
+  localparam int STATUS_ADDRESS = 16'h9000;
+  localparam int CYCLES_USED_ADDRESS = STATUS_ADDRESS + 4;
+  localparam int USED_FLAGS_ADDRESS = 16'h3000;
   localparam int USED_IDX_ADDRESS = 16'h3002;
 
   logic clk = 1'b0;
@@ -55,7 +60,7 @@ module abx_gl_tb;
   logic [1:0] m_awburst;
   logic [3:0] m_awcache;
   logic [2:0] m_awprot;
-  logic [1:0] m_awuser;
+  logic [USER_W-1:0] m_awuser;
   logic m_wvalid;
   logic m_wready = 1'b0;
   logic [DATA_W-1:0] m_wdata;
@@ -73,7 +78,7 @@ module abx_gl_tb;
   logic [1:0] m_arburst;
   logic [3:0] m_arcache;
   logic [2:0] m_arprot;
-  logic [1:0] m_aruser;
+  logic [USER_W-1:0] m_aruser;
   logic m_rvalid = 1'b0;
   logic m_rready;
   logic [3:0] m_rid = '0;
@@ -145,48 +150,84 @@ module abx_gl_tb;
 
   int errors = 0;
   int cycle = 0;
+  int cycle_limit = 100000;
   logic [7:0] mem[MEM_BYTES];
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Control outputs that must be known once reset has been applied
-  function automatic logic [15:0] control_outputs();
-    return {
-      s_awready,
-      s_wready,
-      s_bvalid,
-      s_arready,
-      s_rvalid,
-      m_awvalid,
-      m_wvalid,
-      m_bready,
-      m_arvalid,
-      m_rready,
-      irq,
-      1'b0,
-      1'b0
-    };
+  // Control outputs that must be known from the end of reset on
+  localparam int CONTROLS = 10 + QUEUES;
+  string control_names[CONTROLS];
+
+  initial begin
+    control_names[0] = "o_s_axil_awready";
+    control_names[1] = "o_s_axil_wready";
+    control_names[2] = "o_s_axil_bvalid";
+    control_names[3] = "o_s_axil_arready";
+    control_names[4] = "o_s_axil_rvalid";
+    control_names[5] = "o_m_axi_awvalid";
+    control_names[6] = "o_m_axi_wvalid";
+    control_names[7] = "o_m_axi_bready";
+    control_names[8] = "o_m_axi_arvalid";
+    control_names[9] = "o_m_axi_rready";
+    for (int q = 0; q < QUEUES; q++) control_names[10+q] = $sformatf("o_irq[%0d]", q);
+  end
+
+  function automatic logic [CONTROLS-1:0] control_outputs();
+    logic [CONTROLS-1:0] value;
+    value[0] = s_awready;
+    value[1] = s_wready;
+    value[2] = s_bvalid;
+    value[3] = s_arready;
+    value[4] = s_rvalid;
+    value[5] = m_awvalid;
+    value[6] = m_wvalid;
+    value[7] = m_bready;
+    value[8] = m_arvalid;
+    value[9] = m_rready;
+    for (int q = 0; q < QUEUES; q++) value[10+q] = irq[q];
+    return value;
   endfunction
 
-  function automatic int unknown_count(input logic [15:0] value);
+  // Name the control outputs that are unknown, or not low in reset
+  function automatic int control_errors(input string when, input bit in_reset);
+    logic [CONTROLS-1:0] value;
     int count = 0;
-    for (int i = 0; i < 16; i++) begin
-      if (value[i] !== 1'b0 && value[i] !== 1'b1) count++;
+    value = control_outputs();
+    for (int i = 0; i < CONTROLS; i++) begin
+      if (value[i] !== 1'b0 && (in_reset || value[i] !== 1'b1)) begin
+        if (errors + count < 20) $display("gl: %s: %s is %b", when, control_names[i], value[i]);
+        count++;
+      end
     end
     return count;
   endfunction
 
-  // Check the control outputs on every cycle from the end of reset on
+  // Check the control outputs on every cycle from the end of reset on, once
+  // the inputs driven on the falling edge have settled
   logic checking = 1'b0;
+  int checked_cycles = 0;
   always @(negedge clk) begin
-    if (checking && unknown_count(control_outputs()) != 0) begin
-      if (errors < 10) begin
-        $display("gl: cycle %0d: %0d control outputs unknown (%b)", cycle, unknown_count(
-                 control_outputs()), control_outputs());
-      end
-      errors++;
+    #2;
+    if (checking) begin
+      errors += control_errors($sformatf("cycle %0d", cycle), 1'b0);
+      checked_cycles++;
     end
   end
+
+  // Check one read or write burst request
+  function automatic int burst_errors(input string kind, input logic [3:0] id,
+                                      input logic [63:0] address, input logic [7:0] length,
+                                      input logic [2:0] size, input logic [1:0] burst);
+    if ($isunknown({id, address, length, size, burst}) || burst !== 2'b01 ||
+        size !== 3'($clog2(BEAT_BYTES)) || address >= 64'(MEM_BYTES) ||
+        address + 64'((int'(length) + 1) * BEAT_BYTES) > 64'(MEM_BYTES)) begin
+      $display("gl: bad %s burst id %h address %h len %h size %h burst %h", kind, id, address,
+               length, size, burst);
+      return 1;
+    end
+    return 0;
+  endfunction
 
   // Read queue of the memory port
   logic [3:0] ar_id[FIFO_DEPTH];
@@ -205,8 +246,13 @@ module abx_gl_tb;
   int aw_tail = 0;
   int w_beat = 0;
   logic [3:0] b_id[FIFO_DEPTH];
+  logic [63:0] b_addr[FIFO_DEPTH];
   int b_head = 0;
   int b_tail = 0;
+  int reads = 0;
+  int writes = 0;
+  int first_operand_read = -1;
+  int last_d_response = -1;
 
   // Memory port subordinate. It drives on the falling edge and then decides
   // the handshakes of the next rising edge, when both sides are settled.
@@ -238,45 +284,55 @@ module abx_gl_tb;
       m_bid    = b_id[b_head%FIFO_DEPTH];
       #1;
 
+      // Note the first operand read, where the job's cycle count starts
+      if (m_arvalid === 1'b1 && first_operand_read < 0 && m_araddr >= 64'(OPERAND_ADDRESS) &&
+          m_araddr < 64'(D_ADDRESS)) begin
+        first_operand_read = cycle;
+      end
+
       // Take read and write requests
       if (m_arvalid && m_arready) begin
-        if (m_arburst !== 2'b01 || m_arsize !== 3'($clog2(
-                BEAT_BYTES
-            )) || m_araddr >= 64'(MEM_BYTES)) begin
-          $display("gl: bad read burst %h len %0d", m_araddr, m_arlen);
-          errors++;
-        end
+        errors += burst_errors("read", m_arid, m_araddr, m_arlen, m_arsize, m_arburst);
         ar_id[ar_tail%FIFO_DEPTH]   = m_arid;
         ar_addr[ar_tail%FIFO_DEPTH] = m_araddr;
         ar_len[ar_tail%FIFO_DEPTH]  = m_arlen;
         ar_time[ar_tail%FIFO_DEPTH] = cycle;
         ar_tail++;
+        reads++;
       end
       if (m_awvalid && m_awready) begin
-        if (m_awburst !== 2'b01 || m_awsize !== 3'($clog2(
-                BEAT_BYTES
-            )) || m_awaddr >= 64'(MEM_BYTES)) begin
-          $display("gl: bad write burst %h len %0d", m_awaddr, m_awlen);
-          errors++;
-        end
+        errors += burst_errors("write", m_awid, m_awaddr, m_awlen, m_awsize, m_awburst);
         aw_id[aw_tail%FIFO_DEPTH]   = m_awid;
         aw_addr[aw_tail%FIFO_DEPTH] = m_awaddr;
         aw_len[aw_tail%FIFO_DEPTH]  = m_awlen;
         aw_tail++;
+        writes++;
       end
 
       // Store a write beat with its strobes
       if (m_wvalid && m_wready) begin
         address = aw_addr[aw_head%FIFO_DEPTH] + 64'(w_beat * BEAT_BYTES);
+        if ($isunknown({m_wstrb, m_wlast})) begin
+          $display("gl: unknown WSTRB or WLAST on beat %0d of %h", w_beat,
+                   aw_addr[aw_head%FIFO_DEPTH]);
+          errors++;
+        end
         for (int i = 0; i < BEAT_BYTES; i++) begin
-          if (m_wstrb[i]) mem[16'(address)+16'(i)] = m_wdata[8*i+:8];
+          if (m_wstrb[i] === 1'b1) begin
+            if ($isunknown(m_wdata[8*i+:8])) begin
+              $display("gl: unknown write data at %h", address + 64'(i));
+              errors++;
+            end
+            mem[16'(address)+16'(i)] = m_wdata[8*i+:8];
+          end
         end
         if (m_wlast !== (w_beat == int'(aw_len[aw_head%FIFO_DEPTH]))) begin
           $display("gl: WLAST wrong on beat %0d of %h", w_beat, aw_addr[aw_head%FIFO_DEPTH]);
           errors++;
         end
         if (w_beat == int'(aw_len[aw_head%FIFO_DEPTH])) begin
-          b_id[b_tail%FIFO_DEPTH] = aw_id[aw_head%FIFO_DEPTH];
+          b_id[b_tail%FIFO_DEPTH]   = aw_id[aw_head%FIFO_DEPTH];
+          b_addr[b_tail%FIFO_DEPTH] = aw_addr[aw_head%FIFO_DEPTH];
           b_tail++;
           aw_head++;
           w_beat = 0;
@@ -295,6 +351,10 @@ module abx_gl_tb;
         end
       end
       if (m_bvalid && m_bready) begin
+        if (b_addr[b_head%FIFO_DEPTH] >= 64'(D_ADDRESS) &&
+            b_addr[b_head%FIFO_DEPTH] < 64'(STATUS_ADDRESS)) begin
+          last_d_response = cycle;
+        end
         b_head++;
       end
     end
@@ -319,9 +379,13 @@ module abx_gl_tb;
       if (w_done) s_wvalid = 1'b0;
     end
     #1;
-    while (!s_bvalid) begin
+    while (s_bvalid !== 1'b1) begin
       @(negedge clk);
       #1;
+    end
+    if (s_bresp !== 2'b00) begin
+      $display("gl: register write %h answered %b", address, s_bresp);
+      errors++;
     end
     @(negedge clk);
     s_bready = 1'b0;
@@ -333,18 +397,22 @@ module abx_gl_tb;
     s_arvalid = 1'b1;
     s_rready  = 1'b1;
     #1;
-    while (!s_arready) begin
+    while (s_arready !== 1'b1) begin
       @(negedge clk);
       #1;
     end
     @(negedge clk);
     s_arvalid = 1'b0;
     #1;
-    while (!s_rvalid) begin
+    while (s_rvalid !== 1'b1) begin
       @(negedge clk);
       #1;
     end
     data = s_rdata;
+    if (s_rresp !== 2'b00 || $isunknown(s_rdata)) begin
+      $display("gl: register read %h answered %b with %h", address, s_rresp, s_rdata);
+      errors++;
+    end
     @(negedge clk);
     s_rready = 1'b0;
   endtask
@@ -378,32 +446,70 @@ module abx_gl_tb;
     errors += wrong;
   endtask
 
+  // Compare every byte of host memory with the model's image. The device
+  // clears NO_NOTIFY in used.flags before it idles, and the model leaves the
+  // flags alone, so that word is left out.
+  task automatic compare_image(input string path);
+    logic [7:0] expect_mem[MEM_BYTES];
+    int wrong = 0;
+    for (int i = 0; i < MEM_BYTES; i++) expect_mem[i] = 8'hxx;
+    $readmemh(path, expect_mem);
+    for (int i = 0; i < MEM_BYTES; i++) begin
+      if (i == USED_FLAGS_ADDRESS || i == USED_FLAGS_ADDRESS + 1) continue;
+      if (i >= CYCLES_USED_ADDRESS && i < CYCLES_USED_ADDRESS + 4) continue;
+      if ($isunknown(expect_mem[i]) || mem[i] !== expect_mem[i]) begin
+        if (wrong < 10) $display("gl: byte %04h is %02h, model image %02h", i, mem[i], expect_mem[i]);
+        wrong++;
+      end
+    end
+    $display("gl: %0d bytes of host memory compared with the model image, %0d differ", MEM_BYTES -
+             6, wrong);
+    errors += wrong;
+  endtask
+
+  // Check the status block's cycles used against the span seen at the port,
+  // from the first operand read to the last D write's B response
+  task automatic check_cycles_used();
+    int span;
+    logic [31:0] used;
+    span = last_d_response - first_operand_read;
+    used = {mem[CYCLES_USED_ADDRESS+3], mem[CYCLES_USED_ADDRESS+2], mem[CYCLES_USED_ADDRESS+1],
+            mem[CYCLES_USED_ADDRESS]};
+    $display("gl: cycles used %0d, port span %0d cycles", used, span);
+    if (first_operand_read < 0 || last_d_response < 0 || $isunknown(used) ||
+        used < 32'(span / 256) || used > 32'((span + 24) / 256)) begin
+      $display("gl: cycles used must lie from %0d to %0d", span / 256, (span + 24) / 256);
+      errors++;
+    end
+  endtask
+
   string image_path;
+  string expect_path;
   string check_path;
   logic [31:0] value;
 
   initial begin
-    if (!$value$plusargs("image=%s", image_path) || !$value$plusargs("checks=%s", check_path)) begin
-      $display("gl: +image= and +checks= are needed");
+    if (!$value$plusargs("image=%s", image_path) || !$value$plusargs("expect=%s", expect_path) ||
+        !$value$plusargs("checks=%s", check_path)) begin
+      $display("gl: +image=, +expect= and +checks= are needed");
+      $display("FAIL abx_gl_tb: no job image");
       $finish;
     end
     $readmemh(image_path, mem);
+    if ($value$plusargs("cycles=%d", cycle_limit)) $display("gl: cycle limit %0d", cycle_limit);
 
     // Apply reset from the unknown power-up state
-    $display("gl: reset for %0d cycles", RESET_CYCLES);
+    $display("gl: reset for %0d cycles from the unknown state", RESET_CYCLES);
     repeat (RESET_CYCLES) @(negedge clk);
-    if (control_outputs() !== 16'h0000) begin
-      $display("gl: control outputs in reset are %b, not all 0", control_outputs());
-      errors++;
-    end
+    errors += control_errors("in reset", 1'b1);
     rst_n <= 1'b1;
     checking <= 1'b1;
     repeat (4) @(negedge clk);
-    $display("gl: out of reset at cycle %0d, control outputs %b", cycle, control_outputs());
+    $display("gl: out of reset at cycle %0d, %0d control outputs known", cycle, CONTROLS);
 
     // Wait for the scratchpad clear
     value = '0;
-    while (value[1] !== 1'b1 && cycle < CYCLE_LIMIT) reg_read(REG_STATUS, value);
+    while (value[1] !== 1'b1 && cycle < cycle_limit) reg_read(REG_STATUS, value);
     $display("gl: SPAD_READY at cycle %0d", cycle);
 
     // Set up queue 0 and enable it, which also rings its doorbell
@@ -416,12 +522,15 @@ module abx_gl_tb;
     $display("gl: queue 0 enabled at cycle %0d, STATUS %h", cycle, value);
 
     // Wait for used.idx to reach 1
-    while ({mem[USED_IDX_ADDRESS+1], mem[USED_IDX_ADDRESS]} !== 16'd1 && cycle < CYCLE_LIMIT) begin
+    while ({mem[USED_IDX_ADDRESS+1], mem[USED_IDX_ADDRESS]} !== 16'd1 && cycle < cycle_limit) begin
       repeat (64) @(negedge clk);
-      if (cycle % 4096 < 64) $display("gl: cycle %0d, waiting for used.idx", cycle);
+      if (cycle % 1024 < 64) begin
+        $display("gl: cycle %0d, %0d reads and %0d writes so far", cycle, reads, writes);
+        $fflush();
+      end
     end
-    if (cycle >= CYCLE_LIMIT) begin
-      $display("gl: used.idx not written within %0d cycles", CYCLE_LIMIT);
+    if (cycle >= cycle_limit) begin
+      $display("gl: used.idx not written within %0d cycles", cycle_limit);
       errors++;
     end else begin
       $display("gl: used.idx written by cycle %0d", cycle);
@@ -430,11 +539,15 @@ module abx_gl_tb;
     // Let the queue go idle, then check the result and the register view
     repeat (200) @(negedge clk);
     compare(check_path);
+    compare_image(expect_path);
+    check_cycles_used();
     reg_read(Q0_USED_IDX, value);
     if (value !== 32'd1) begin
       $display("gl: USED_IDX reads %h, expected 1", value);
       errors++;
     end
+    $display("gl: %0d reads and %0d writes on the memory port, controls checked on %0d cycles",
+             reads, writes, checked_cycles);
     if (errors == 0) $display("PASS abx_gl_tb");
     else $display("FAIL abx_gl_tb: %0d errors", errors);
     $finish;

@@ -32,6 +32,22 @@ package abx_cfg_pkg;
   localparam int unsigned NUM_QUEUES = 2;
   localparam bit FP_ENABLE = 1'b1;
   localparam int unsigned POST_LANES = 2;
+`elsif ABX_BUILD_GL
+  // Gate-level build: the smallest sizes that still run an INT8 job, so that the
+  // synthesized netlist fits a gate-level simulation. It has the edge build's
+  // formats and line width, and the model knows it by the edge build's ID.
+  localparam string BUILD_NAME = "gl";
+  localparam int unsigned BUILD_ID = 1;
+  localparam int unsigned ARRAY_ROWS = 4;
+  localparam int unsigned ARRAY_COLS = 8;
+  localparam int unsigned SUPER_M = 32;
+  localparam int unsigned SUPER_N = 32;
+  localparam int unsigned K_STEP = 64;
+  localparam int unsigned SPAD_BYTES = 16 * 1024;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned NUM_QUEUES = 2;
+  localparam bit FP_ENABLE = 1'b0;
+  localparam int unsigned POST_LANES = 2;
 `elsif ABX_BUILD_EDGE
   localparam string BUILD_NAME = "edge";
   localparam int unsigned BUILD_ID = 1;
@@ -94,6 +110,8 @@ package abx_cfg_pkg;
 `ifdef ABX_BUILD_FV
   localparam int unsigned NUM_CTX = 2;
 `elsif ABX_BUILD_PNR
+  localparam int unsigned NUM_CTX = 2;
+`elsif ABX_BUILD_GL
   localparam int unsigned NUM_CTX = 2;
 `else
   localparam int unsigned NUM_CTX = 8;
