@@ -151,6 +151,7 @@ module abx_gl_tb;
   int errors = 0;
   int cycle = 0;
   int cycle_limit = 100000;
+  bit verbose = 1'b0;
   logic [7:0] mem[MEM_BYTES];
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -215,11 +216,13 @@ module abx_gl_tb;
     end
   end
 
-  // Check one read or write burst request
+  // Check one read or write burst request. Unknown bits are found by reduction
+  // XOR throughout, because Icarus gives $isunknown wrong on part selects and
+  // concatenations.
   function automatic int burst_errors(input string kind, input logic [3:0] id,
                                       input logic [63:0] address, input logic [7:0] length,
                                       input logic [2:0] size, input logic [1:0] burst);
-    if ($isunknown({id, address, length, size, burst}) || burst !== 2'b01 ||
+    if ((^{id, address, length, size, burst}) === 1'bx || burst !== 2'b01 ||
         size !== 3'($clog2(BEAT_BYTES)) || address >= 64'(MEM_BYTES) ||
         address + 64'((int'(length) + 1) * BEAT_BYTES) > 64'(MEM_BYTES)) begin
       $display("gl: bad %s burst id %h address %h len %h size %h burst %h", kind, id, address,
@@ -292,6 +295,7 @@ module abx_gl_tb;
 
       // Take read and write requests
       if (m_arvalid && m_arready) begin
+        if (verbose) $display("gl: cycle %0d AR id %h address %h len %0d", cycle, m_arid, m_araddr, m_arlen);
         errors += burst_errors("read", m_arid, m_araddr, m_arlen, m_arsize, m_arburst);
         ar_id[ar_tail%FIFO_DEPTH]   = m_arid;
         ar_addr[ar_tail%FIFO_DEPTH] = m_araddr;
@@ -301,6 +305,7 @@ module abx_gl_tb;
         reads++;
       end
       if (m_awvalid && m_awready) begin
+        if (verbose) $display("gl: cycle %0d AW id %h address %h len %0d", cycle, m_awid, m_awaddr, m_awlen);
         errors += burst_errors("write", m_awid, m_awaddr, m_awlen, m_awsize, m_awburst);
         aw_id[aw_tail%FIFO_DEPTH]   = m_awid;
         aw_addr[aw_tail%FIFO_DEPTH] = m_awaddr;
@@ -312,14 +317,14 @@ module abx_gl_tb;
       // Store a write beat with its strobes
       if (m_wvalid && m_wready) begin
         address = aw_addr[aw_head%FIFO_DEPTH] + 64'(w_beat * BEAT_BYTES);
-        if ($isunknown({m_wstrb, m_wlast})) begin
+        if ((^{m_wstrb, m_wlast}) === 1'bx) begin
           $display("gl: unknown WSTRB or WLAST on beat %0d of %h", w_beat,
                    aw_addr[aw_head%FIFO_DEPTH]);
           errors++;
         end
         for (int i = 0; i < BEAT_BYTES; i++) begin
           if (m_wstrb[i] === 1'b1) begin
-            if ($isunknown(m_wdata[8*i+:8])) begin
+            if ((^m_wdata[8*i+:8]) === 1'bx) begin
               $display("gl: unknown write data at %h", address + 64'(i));
               errors++;
             end
@@ -409,7 +414,7 @@ module abx_gl_tb;
       #1;
     end
     data = s_rdata;
-    if (s_rresp !== 2'b00 || $isunknown(s_rdata)) begin
+    if (s_rresp !== 2'b00 || (^s_rdata) === 1'bx) begin
       $display("gl: register read %h answered %b with %h", address, s_rresp, s_rdata);
       errors++;
     end
@@ -457,7 +462,7 @@ module abx_gl_tb;
     for (int i = 0; i < MEM_BYTES; i++) begin
       if (i == USED_FLAGS_ADDRESS || i == USED_FLAGS_ADDRESS + 1) continue;
       if (i >= CYCLES_USED_ADDRESS && i < CYCLES_USED_ADDRESS + 4) continue;
-      if ($isunknown(expect_mem[i]) || mem[i] !== expect_mem[i]) begin
+      if ((^expect_mem[i]) === 1'bx || mem[i] !== expect_mem[i]) begin
         if (wrong < 10) $display("gl: byte %04h is %02h, model image %02h", i, mem[i], expect_mem[i]);
         wrong++;
       end
@@ -476,7 +481,7 @@ module abx_gl_tb;
     used = {mem[CYCLES_USED_ADDRESS+3], mem[CYCLES_USED_ADDRESS+2], mem[CYCLES_USED_ADDRESS+1],
             mem[CYCLES_USED_ADDRESS]};
     $display("gl: cycles used %0d, port span %0d cycles", used, span);
-    if (first_operand_read < 0 || last_d_response < 0 || $isunknown(used) ||
+    if (first_operand_read < 0 || last_d_response < 0 || (^used) === 1'bx ||
         used < 32'(span / 256) || used > 32'((span + 24) / 256)) begin
       $display("gl: cycles used must lie from %0d to %0d", span / 256, (span + 24) / 256);
       errors++;
@@ -497,6 +502,13 @@ module abx_gl_tb;
     end
     $readmemh(image_path, mem);
     if ($value$plusargs("cycles=%d", cycle_limit)) $display("gl: cycle limit %0d", cycle_limit);
+    verbose = $test$plusargs("verbose");
+
+    // Dump the nets between the units on request
+    if ($test$plusargs("dump")) begin
+      $dumpfile("abx_gl_tb.vcd");
+      $dumpvars(1, u_dut);
+    end
 
     // Apply reset from the unknown power-up state
     $display("gl: reset for %0d cycles from the unknown state", RESET_CYCLES);
@@ -505,7 +517,8 @@ module abx_gl_tb;
     rst_n <= 1'b1;
     checking <= 1'b1;
     repeat (4) @(negedge clk);
-    $display("gl: out of reset at cycle %0d, %0d control outputs known", cycle, CONTROLS);
+    $display("gl: out of reset at cycle %0d, %0d control outputs checked on every cycle", cycle,
+             CONTROLS);
 
     // Wait for the scratchpad clear
     value = '0;
