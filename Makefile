@@ -173,7 +173,7 @@ pnr-check:
 GL_OUT     := $(abspath $(BUILD_DIR))/gl
 GL_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GL_SOURCES := $(shell cat rtl/abx_common.f) syn/gl_synth.tcl syn/asap7.tcl syn/abx_ram_sp.sv \
+GL_SOURCES := $(shell cat rtl/abx_common.f) syn/gl_synth.tcl syn/gl_reset_map.v syn/asap7.tcl syn/abx_ram_sp.sv \
               syn/abx_ram_1r1w.sv
 GL_CYCLES  ?= 20000
 IVERILOG   ?= iverilog

@@ -47,6 +47,13 @@ synth -top abx_top -noshare -booth -run begin:fine
 opt -fast -full
 techmap -map +/techmap.v -map +/choices/kogge-stone.v
 opt -fast
+
+# Keep every synchronous reset as one gate at its flop's D input. Left to ABC,
+# a reset was folded into reconvergent logic such as r & ~r, which holds X
+# through reset in a simulation that starts from X (the read pointer of a
+# FIFO in post-processing never left X).
+dfflegalize -cell {$_DFF_P_} x -cell {$_SDFF_P??_} x
+techmap -map syn/gl_reset_map.v
 chformal -remove
 delete t:\$print
 
