@@ -173,13 +173,14 @@ pnr-check:
 GL_OUT     := $(abspath $(BUILD_DIR))/gl
 GL_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GL_SOURCES := $(shell cat rtl/abx_common.f) syn/gl_synth.tcl syn/gl_reset_map.v syn/asap7.tcl syn/abx_ram_sp.sv \
-              syn/abx_ram_1r1w.sv
+GL_SOURCES := $(shell cat rtl/abx_common.f) syn/gl_synth.tcl syn/gl_reset_map.v syn/asap7.tcl \
+              syn/abx_ram_sp.sv syn/abx_ram_1r1w.sv
 GL_CYCLES  ?= 20000
 IVERILOG   ?= iverilog
 VVP        ?= vvp
 
 gl: $(GL_OUT)/syn/abx_top.v
+	@test -n "$(FLOW_HOME)" || { echo "gl: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
 	@mkdir -p $(GL_OUT)
 	@grep "^gl_synth: cells" $(GL_OUT)/syn/cells.txt
 	@echo "gl: job image from the reference model"
