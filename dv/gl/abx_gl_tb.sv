@@ -13,6 +13,7 @@ module abx_gl_tb;
   localparam int READ_LATENCY = 16;
   localparam int FIFO_DEPTH = 64;
   localparam int RESET_CYCLES = 8;
+  localparam int ERROR_LIMIT = 100;
 
   localparam logic [15:0] REG_STATUS = 16'h0014;
   localparam logic [15:0] Q0_DESC_LO = 16'h1000;
@@ -535,14 +536,17 @@ module abx_gl_tb;
     $display("gl: queue 0 enabled at cycle %0d, STATUS %h", cycle, value);
 
     // Wait for used.idx to reach 1
-    while ({mem[USED_IDX_ADDRESS+1], mem[USED_IDX_ADDRESS]} !== 16'd1 && cycle < cycle_limit) begin
+    while ({mem[USED_IDX_ADDRESS+1], mem[USED_IDX_ADDRESS]} !== 16'd1 && cycle < cycle_limit &&
+           errors < ERROR_LIMIT) begin
       repeat (64) @(negedge clk);
       if (cycle % 1024 < 64) begin
         $display("gl: cycle %0d, %0d reads and %0d writes so far", cycle, reads, writes);
         $fflush();
       end
     end
-    if (cycle >= cycle_limit) begin
+    if (errors >= ERROR_LIMIT) begin
+      $display("gl: stopped at cycle %0d after %0d errors", cycle, errors);
+    end else if (cycle >= cycle_limit) begin
       $display("gl: used.idx not written within %0d cycles", cycle_limit);
       errors++;
     end else begin
