@@ -140,27 +140,21 @@ sta-top:
 	@grep "^sta: whole design worst" $(SYN_OUT)/timing/top.log || true
 
 # Layout of each unit with the OpenROAD flow on ASAP7, outside CI. Every unit
-# is laid out alone at the sizes of the layout build (ABX_BUILD_PNR in the
-# parameter package) from one config and one SDC, then pnr-check reads the
-# reports. PNR_UNITS picks units, PNR_CORES sets the flow's threads.
+# is laid out alone from one config and one SDC, at the sizes of the layout
+# build (ABX_BUILD_PNR in the parameter package) or, for the units that
+# pnr/config.mk lists as reduced, at those of ABX_BUILD_PNR_MIN. pnr/run.sh
+# skips a unit whose inputs are those of its last finished run. Then
+# pnr-check reads the reports. PNR_UNITS picks units, PNR_CORES sets the
+# flow's threads.
 PNR_UNITS ?= $(SYN_UNITS)
 PNR_CORES ?= $(shell nproc)
 PNR_OUT   := $(abspath $(BUILD_DIR))/pnr
-PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
-             WORK_HOME=$(PNR_OUT) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr pnr-check gl
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
 	@mkdir -p $(PNR_OUT)
-	@for unit in $(PNR_UNITS); do \
-	  echo "pnr: $$unit"; \
-	  $(PNR_FLOW) UNIT=$$unit finish > $(PNR_OUT)/$$unit.log 2>&1 \
-	    || { tail -5 $(PNR_OUT)/$$unit.log; echo "pnr: $$unit flow failed"; continue; }; \
-	  rm -f $(PNR_OUT)/reports/asap7/abx/$$unit/abx_pnr.rpt; \
-	  $(PNR_FLOW) UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/pnr/report.tcl RUN_LOG_NAME_STEM=abx_report \
-	    >> $(PNR_OUT)/$$unit.log 2>&1 || echo "pnr: $$unit report failed"; \
-	done
+	@for unit in $(PNR_UNITS); do pnr/run.sh $$unit $(PNR_OUT) $(PNR_CORES); done
 	@$(MAKE) --no-print-directory pnr-check
 
 pnr-check:

@@ -8,12 +8,22 @@ export DESIGN_NICKNAME  = abx
 export DESIGN_NAME      = abx_$(UNIT)
 export FLOW_VARIANT     = $(UNIT)
 
-# The common file list with the layout bodies of the two RAM wrappers
-ABX_FILES := $(shell sed -e 's|^rtl/lib/abx_ram_sp.sv|pnr/abx_ram_sp.sv|' \
-                         -e 's|^rtl/lib/abx_ram_1r1w.sv|pnr/abx_ram_1r1w.sv|' \
-                         $(ABX_ROOT)/rtl/abx_common.f)
+# Size set of each unit. The units past about 40,000 cells at the sizes of
+# the layout build are laid out at the reduced sizes.
+ABX_REDUCED := ring post wdma rdma array feed spad acc
+ABX_SIZES   := $(if $(filter $(UNIT),$(ABX_REDUCED)),ABX_BUILD_PNR_MIN,ABX_BUILD_PNR)
+export VERILOG_DEFINES = -D $(ABX_SIZES)
+
+# The unit's own files from the common file list, with the layout bodies of
+# the two RAM wrappers. Listing only these keeps a change to another unit from
+# making this unit's synthesis out of date.
+ABX_ALL_FILES := $(shell sed -e 's|^rtl/lib/abx_ram_sp.sv|pnr/abx_ram_sp.sv|' \
+                             -e 's|^rtl/lib/abx_ram_1r1w.sv|pnr/abx_ram_1r1w.sv|' \
+                             $(ABX_ROOT)/rtl/abx_common.f)
+ABX_FILES := $(shell cd $(ABX_ROOT) && slang -q $(VERILOG_DEFINES) --top $(DESIGN_NAME) --parse-only \
+                     --depfile-trim --Mmodule /dev/stdout $(ABX_ALL_FILES) 2>/dev/null)
+$(if $(filter rtl/pkg/abx_cfg_pkg.sv,$(ABX_FILES)),,$(error slang lists no files for $(DESIGN_NAME)))
 export VERILOG_FILES      = $(addprefix $(ABX_ROOT)/,$(ABX_FILES))
-export VERILOG_DEFINES    = -D ABX_BUILD_PNR
 export SDC_FILE           = $(ABX_ROOT)/pnr/abx.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
