@@ -69,9 +69,19 @@ fi
 rm -f "$done_hash"
 echo "$hash" > "$run_hash"
 
+# A run with the same inputs resumes. Its sources can be newer on disk than its
+# results (a checkout, an edit of another build's branch), so the flow is told
+# to take them as old.
+resume=()
+if [ "$known" = "$hash" ]; then
+  for file in $(value VERILOG_FILES) $(value SDC_FILE); do
+    resume+=(-o "$file")
+  done
+fi
+
 # Run the flow, then the corner report
 echo "pnr: $unit ($(value VERILOG_DEFINES))"
-"${flow[@]}" finish >> "$log" 2>&1 || {
+"${flow[@]}" "${resume[@]}" finish >> "$log" 2>&1 || {
   tail -5 "$log"
   echo "pnr: $unit flow failed"
   exit 1

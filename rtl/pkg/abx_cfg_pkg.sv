@@ -33,9 +33,10 @@ package abx_cfg_pkg;
   localparam bit FP_ENABLE = 1'b1;
   localparam int unsigned POST_LANES = 2;
 `elsif ABX_BUILD_PNR_MIN
-  // Reduced layout build for the units past 40,000 cells at the sizes above.
-  // Eight columns on the 256-bit port are the fewest at which a row of partial
-  // sums fills a line. It is no shipped build and no test selects it.
+  // Reduced layout build for the units past 40,000 cells at the sizes above,
+  // with the integer formats only. Two rows and eight columns on the 256-bit
+  // port are the fewest that the units support. It is no shipped build and no
+  // test selects it.
   localparam string BUILD_NAME = "pnr_min";
   localparam int unsigned BUILD_ID = 2;
   localparam int unsigned ARRAY_ROWS = 2;
@@ -46,8 +47,8 @@ package abx_cfg_pkg;
   localparam int unsigned SPAD_BYTES = 32 * 1024;
   localparam int unsigned AXI_DATA_W = 256;
   localparam int unsigned NUM_QUEUES = 2;
-  localparam bit FP_ENABLE = 1'b1;
-  localparam int unsigned POST_LANES = 2;
+  localparam bit FP_ENABLE = 1'b0;
+  localparam int unsigned POST_LANES = 1;
 `elsif ABX_BUILD_EDGE
   localparam string BUILD_NAME = "edge";
   localparam int unsigned BUILD_ID = 1;
@@ -118,23 +119,19 @@ package abx_cfg_pkg;
 `endif
 `ifdef ABX_BUILD_PNR_MIN
   localparam int unsigned NUM_BANKS = 4;
+  localparam int unsigned MAX_JOBS_PER_QUEUE = 2;
+  localparam int unsigned MAX_DBUFS = 2;
+  localparam int unsigned MAX_CHAIN = 4;
 `else
   localparam int unsigned NUM_BANKS = 16;
-`endif
   localparam int unsigned MAX_JOBS_PER_QUEUE = 4;
   localparam int unsigned MAX_DBUFS = 8;
   localparam int unsigned MAX_CHAIN = 10;
+`endif
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_ADDR_W = 64;
-`ifdef ABX_BUILD_PNR_MIN
-  // The fewest tracker entries at which the per-queue caps of the read and
-  // write engines (32 and 16) still fit their counters
-  localparam int unsigned AXI_MAX_RD = 32;
-  localparam int unsigned AXI_MAX_WR = 16;
-`else
   localparam int unsigned AXI_MAX_RD = 64;
   localparam int unsigned AXI_MAX_WR = 32;
-`endif
   localparam int unsigned CSR_ADDR_W = 16;
 
 endpackage
