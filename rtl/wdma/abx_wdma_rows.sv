@@ -158,8 +158,7 @@ module abx_wdma_rows
   always_ff @(posedge i_clk) begin
     case (setup_r)
       SETUP_IDLE: begin
-        rb_r   <= fifo_rb;
-        drop_r <= 1'b0;
+        rb_r <= fifo_rb;
       end
       SETUP_FETCH: begin
         for (int d = 0; d < MAX_DBUFS; d++) begin
@@ -179,14 +178,12 @@ module abx_wdma_rows
         multiplicand_r <= PRODUCT_W'({ldd_r, 2'b00} >> (2'd2 - size_shift_r));
         product_r <= '0;
         carry_r <= '0;
-        bit_r <= 4'd15;
       end
       SETUP_MUL: begin
         product_r <= (product_r << 1) ^ (carry_r << 1) ^ addend;
         carry_r <= (((product_r << 1) & (carry_r << 1)) | ((product_r << 1) & addend)
                     | ((carry_r << 1) & addend)) << 1;
         rel_r <= rel_r << 1;
-        bit_r <= bit_r - 1'b1;
       end
       SETUP_SUM: begin
         product_r <= product_r + carry_r;
@@ -197,8 +194,24 @@ module abx_wdma_rows
       default: begin
       end
     endcase
-    if (setup_r != SETUP_IDLE && setup_r != SETUP_DONE && setup_aborted) begin
-      drop_r <= 1'b1;
+  end
+
+  // Multiply step count and abort flag of the setup
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bit_r  <= '0;
+      drop_r <= 1'b0;
+    end else begin
+      if (setup_r == SETUP_OFFSET) begin
+        bit_r <= 4'd15;
+      end else if (setup_r == SETUP_MUL) begin
+        bit_r <= bit_r - 1'b1;
+      end
+      if (setup_r == SETUP_IDLE) begin
+        drop_r <= 1'b0;
+      end else if (setup_r != SETUP_DONE && setup_aborted) begin
+        drop_r <= 1'b1;
+      end
     end
   end
 
