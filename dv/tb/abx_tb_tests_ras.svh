@@ -674,8 +674,9 @@ task automatic test_top_context_reuse_isolation();
   abx_job others[$];
   log_entry_t entries[$];
   longint unsigned used_base;
+  longint unsigned rung;
+  int unsigned in_flight = 0;
   bit [31:0] value;
-  bit seen;
   build_env();
   dut_memory();
   u_mem.cfg.stress(5);
@@ -705,17 +706,34 @@ task automatic test_top_context_reuse_isolation();
     rings[q].post(job);
     others.push_back(job);
   end
+  rung = cycle;
   for (int q = 1; q < NUM_QUEUES; q++) rings[q].notify(1);
+
+  // Wait until every job holds a context. The order in which queues reach the array
+  // is free, so a queue may issue its first operand read only after the jobs of every
+  // other queue. Acceptance needs only a free context and is what the reset must meet.
   for (int q = 1; q < NUM_QUEUES; q++) begin
-    wait_operand_read(q, 0, 100_000, seen);
-    abx_tb_report::check(seen, $sformatf("queue %0d never started", q));
+    longint unsigned start = cycle;
+    forever begin
+      qread(q, ABX_Q_LAST_AVAIL, value);
+      if (value[15:0] == rings[q].avail_idx || cycle - start > 100_000) break;
+      wait_cycles(16);
+    end
+    abx_tb_report::check(value[15:0] == rings[q].avail_idx, $sformatf(
+                         "queue %0d accepted %0d of %0d jobs", q, value[15:0], rings[q].avail_idx));
   end
   wait_cycles(200 + $urandom % 400);
 
+  // Make sure the reset meets jobs in flight
+  for (int q = 1; q < NUM_QUEUES; q++) void'(rings[q].collect());
+  foreach (others[i]) if (!others[i].done) in_flight++;
+  $display("[%0t] %0d of %0d jobs of other queues in flight %0d cycles after their doorbells",
+           $time, in_flight, others.size(), cycle - rung);
+  abx_tb_report::check(in_flight > 0, "every job of the other queues returned before the reset");
+
   // Reset the faulty queue while the others run on the contexts it gave up
   u_mem.cfg.errors.delete();
-  $display("[%0t] resetting queue 0 with %0d jobs of other queues in flight", $time,
-           others.size());
+  $display("[%0t] resetting queue 0", $time);
   reset_and_collect(0, "reuse", returned);
   foreach (returned[i])
     abx_tb_report::check(returned[i].queue == 0, "a job of another queue returned on queue 0");
@@ -732,6 +750,15 @@ task automatic test_top_context_reuse_isolation();
   foreach (others[i])
     abx_tb_report::check(others[i].done && others[i].status[0] == ABX_ST_OK, $sformatf(
                          "%s came back with code %h", others[i].describe(), others[i].status[0]));
+
+  // Show when each queue first read an operand
+  for (int q = 1; q < NUM_QUEUES; q++)
+    foreach (u_mem.log.reads[i])
+    if (u_mem.log.reads[i].id == NUM_QUEUES + q && u_mem.log.reads[i].ar_cycle >= rung) begin
+      $display("[%0t] queue %0d first operand read %0d cycles after the doorbells", $time, q,
+               u_mem.log.reads[i].ar_cycle - rung);
+      break;
+    end
   resetup(0, 8);
   post_and_ring(0, gemm_job("reuse_after", 5, 9, 13));
   finish_rings(300_000);
