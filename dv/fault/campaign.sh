@@ -77,13 +77,16 @@ run_campaign() {
 
 # Report each range: upsets asked, upsets finished and how its simulation ended.
 # A range without its closing summary line did not finish, whatever the test list
-# says about the test.
+# says about the test. The upset that such a range had started when its
+# simulation ended has no verdict, and it is listed rather than left out.
 summarize_ranges() {
-  local index=0 name rest tag log verdict first count done_count low high state reason
+  local index=0 name rest tag log verdict first count done_count low high state reason next
   asked=0
   finished=0
   unfinished=0
+  no_verdict=0
   range_logs=()
+  no_verdict_lines=""
   while read -r name rest; do
     tag=$(printf '%03d_%s' "$index" "$name")
     index=$((index + 1))
@@ -98,6 +101,8 @@ summarize_ranges() {
            END { print n + 0, low + 0, high + 0 }')
     finished=$((finished + done_count))
     [ -f "$log" ] && range_logs+=("$log")
+    next=$first
+    [ "$done_count" -gt 0 ] && next=$((high + 1))
     if grep -q '^CAMPAIGN upsets' "$log" 2> /dev/null && [ "$done_count" -eq "$count" ]; then
       state="complete"
     elif grep -q '^CAMPAIGN upsets' "$log" 2> /dev/null; then
@@ -105,10 +110,24 @@ summarize_ranges() {
       unfinished=$((unfinished + 1))
     elif [ -f "$verdict" ]; then
       IFS=$'\t' read -r _ _ reason < "$verdict"
-      state="stopped: ${reason:-ended without its summary}"
+      reason=${reason:-ended without its summary}
+      state="stopped: $reason"
       unfinished=$((unfinished + 1))
+      # A stop by the wall-clock limit or by a signal leaves the upset unrun
+      if [ "$done_count" -lt "$count" ]; then
+        case $reason in
+          "timed out after"* | "no verdict, exit code 130:"* | "no verdict, exit code 137:"* | \
+            "no verdict, exit code 143:"*)
+            no_verdict_lines+="UNFINISHED upset $next: stopped ($reason)"$'\n'
+            ;;
+          *)
+            no_verdict=$((no_verdict + 1))
+            no_verdict_lines+="NO VERDICT upset $next: its log ends without a result line ($reason)"$'\n'
+            ;;
+        esac
+      fi
     elif [ -f "$log" ]; then
-      state="still running"
+      state="still running, or stopped without a verdict, at upset $next"
       unfinished=$((unfinished + 1))
     else
       state="not started"
@@ -121,6 +140,10 @@ summarize_ranges() {
     fi
   done < "$list"
   echo "campaign: $finished of $asked upsets finished"
+  if [ "$no_verdict" -gt 0 ]; then
+    echo "campaign: $no_verdict upsets without a verdict, counted neither as caught nor as without effect"
+  fi
+  printf '%s' "$no_verdict_lines"
   if [ "$unfinished" -gt 0 ]; then
     echo "campaign: INCOMPLETE, $unfinished of the ranges did not finish, so every figure below is of a partial run"
   fi
@@ -134,7 +157,7 @@ summarize_upsets() {
     echo "campaign: no upset finished"
     return 1
   fi
-  grep -h -E "$upset_line" "${range_logs[@]}" | awk '
+  grep -h -E "$upset_line" "${range_logs[@]}" | awk -v no_verdict="$no_verdict" '
     {
       for (i = 1; i <= NF; i++) if ($i ~ /^UPSET_/) kind = $i
       count[kind]++
@@ -148,6 +171,8 @@ summarize_upsets() {
         }
         misses = misses sprintf("MISS upset %d: %s bit %d, %s, first upset since reset %d\n", $3, $4, $6, kind, since)
       }
+      if (kind == "UPSET_FAILED_OTHER" && match($0, /code [0-9a-f]+ detail [0-9a-f]+/))
+        others = others sprintf("OTHER upset %d: %s bit %d, status %s\n", $3, $4, $6, substr($0, RSTART, RLENGTH))
     }
     END {
       if (n == 0) { print "campaign: no upset finished"; exit 1 }
@@ -159,8 +184,66 @@ summarize_upsets() {
       if (late) printf "campaign: %d upsets landed after their job had returned\n", late
       printf "campaign: detected or corrected %.2f %% of %d upsets with an effect and %.2f %% of all %d, not missed %.2f %% of all, target 99 %%\n",
         effect ? 100 * caught / effect : 100, effect, 100 * caught / n, n, 100 * (n - missed) / n
+      if (no_verdict)
+        printf "campaign: with the %d upsets without a verdict counted as missed, %.2f %% of %d upsets with an effect\n",
+          no_verdict, 100 * caught / (effect + no_verdict), effect + no_verdict
       printf "campaign: %d missed\n%s", missed, misses
+      if (count["UPSET_FAILED_OTHER"]) printf "campaign: %d failed with another status, counted as detected\n%s", count["UPSET_FAILED_OTHER"], others
     }'
+}
+
+# Count the assertion failures in the range logs, by assertion, and name
+# each upset whose run shows one. A failure before a "campaign window" line
+# belongs to the clean job that measured the window, one after the last result
+# line to the upset still running or stopped.
+summarize_assertions() {
+  awk '
+    function flush(owner,   key) {
+      for (key in now) {
+        if (owner == "window") {
+          if (!(key in window_fail)) window_keys++
+          window_fail[key]++
+        } else {
+          upsets[key]++
+          who[key] = who[key] ", " owner
+        }
+      }
+      delete now
+    }
+    FNR == 1 { flush(pending); pending = "the unfinished first upset of " FILENAME }
+    /Assertion failed in|%Error: [^ ]+\.s?vh?:[0-9]+:/ {
+      key = "unparsed"
+      if (match($0, /[A-Za-z0-9_]+\.s?vh?:[0-9]+/)) key = substr($0, RSTART, RLENGTH)
+      text = $0
+      sub(/^[^%]*%Error: /, "", text)
+      if (!(key in message)) message[key] = text
+      lines++
+      now[key] = 1
+    }
+    / campaign window / { flush("window") }
+    /^\[[0-9]+\] upset [0-9]+ .* UPSET_[A-Z_]+ code / {
+      n = 0
+      for (key in now) n++
+      if (n) {
+        kind = ""
+        for (i = 1; i <= NF; i++) if ($i ~ /^UPSET_/) kind = $i
+        sub(/:$/, "", kind)
+        cases = cases sprintf("ASSERT upset %d: %s bit %d, %s:", $3, $4, $6, kind)
+        for (key in now) cases = cases " " key
+        cases = cases "\n"
+        with_failure++
+      }
+      flush($3)
+      pending = "the unfinished upset after " $3
+    }
+    END {
+      flush(pending)
+      printf "campaign: %d assertion failure lines, %d finished upsets with one\n", lines + 0, with_failure + 0
+      printf "%s", cases
+      for (key in upsets) printf "ASSERTION %s: %d upsets (%s), first message: %s\n", key, upsets[key], substr(who[key], 3), message[key]
+      for (key in window_fail) printf "ASSERTION %s in %d clean window jobs: %s\n", key, window_fail[key], message[key]
+      if (window_keys) exit 1
+    }' "${range_logs[@]}"
 }
 
 if [ "$summary_only" -eq 1 ]; then
@@ -178,7 +261,11 @@ fi
 (
   summarize_ranges
   # Leave out the upset summary when only the tests of -a were asked for
-  [ "$asked" -eq 0 ] || summarize_upsets || status=1
+  if [ "$asked" -gt 0 ]; then
+    summarize_upsets || status=1
+    summarize_assertions || status=1
+  fi
+  [ "$no_verdict" -eq 0 ] || status=1
   [ "$unfinished" -eq 0 ] || status=1
   exit "$status"
 ) | tee "$out/summary.txt"
