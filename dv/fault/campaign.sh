@@ -204,7 +204,7 @@ summarize_assertions() {
           if (!(key in window_fail)) window_keys++
           window_fail[key]++
         } else {
-          upsets[key]++
+          if (owner ~ /^[0-9]+$/) upsets[key]++
           who[key] = who[key] ", " owner
         }
       }
@@ -240,7 +240,7 @@ summarize_assertions() {
       flush(pending)
       printf "campaign: %d assertion failure lines, %d finished upsets with one\n", lines + 0, with_failure + 0
       printf "%s", cases
-      for (key in upsets) printf "ASSERTION %s: %d upsets (%s), first message: %s\n", key, upsets[key], substr(who[key], 3), message[key]
+      for (key in who) printf "ASSERTION %s: %d finished upsets (%s), first message: %s\n", key, upsets[key], substr(who[key], 3), message[key]
       for (key in window_fail) printf "ASSERTION %s in %d clean window jobs: %s\n", key, window_fail[key], message[key]
       if (window_keys) exit 1
     }' "${range_logs[@]}"
