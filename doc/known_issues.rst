@@ -16,23 +16,19 @@ Failing tests
 
    * - Test
      - Reason
-   * - top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4, server
-       build only (``dv/tests/known_failures_server.list``)
-     - On the tree before the feeder passed bank conflicts between its ports,
-       with neither operand transposed, INT8 and E4M3 reached 1,938.2
-       products a busy cycle against 2,048 (8,656 busy cycles for 8,192) and
-       INT4 and MXFP4 3,905.3 against 4,096 (4,296 for 4,096). The same
-       change brought the edge build's An Bn figures to the peak, but the
-       server build has not run them since.
-   * - top_context_reuse_isolation, server build only
-       (``dv/tests/known_failures_server.list``)
-     - With seed 75, queue 1 issued no operand read within the test's
-       100,000 cycles of its doorbell, while queue 0 sat in needs-reset and
-       eight INT8 jobs of 128 to 135 x 256 x 512 to 568 ran on queues 1 to 7.
-       Every job later finished with D equal to the model. The specification
-       bounds only the order of acceptance, so it is open whether the engine
-       starts queue 1 last or the test's wait is too short for the server
-       sizes. The wide build passes.
+   * - pass number upset on a block's first drain, integer, and pass number
+       upset on the only pass's first drain (``dv/unit/acc/run.sh``, server
+       configuration only, ``make long``)
+     - On the server configuration of ``dv/unit/acc/run.sh`` (seed 1, suite
+       acc_server of ``make long``), one upset of the pass number on a
+       block's first drain marked 7 passes bad instead of 1, streamed wrong
+       beats for one tile and left 6 tile streams unsent at the testbench's
+       time-out, which is a hang. The next test, with the upset on the only
+       pass's first drain, also failed (7 streams left), possibly left over
+       from the first. Both tests pass on the small and edge configurations.
+       The cause has not been found. The run was stopped after about 95
+       minutes with 23 tests passed and these 2 failed, so the tests after
+       them have not run on the server configuration.
    * - coverage (``make coverage``)
      - 2 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps, which only
@@ -49,51 +45,40 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
-     - Missed after two attempts. The whole design, timed flat at the slow
-       corner (``make sta``), misses by 204.2 ps on the server build and by
-       202.2 ps on the edge build. The paths that still fail are these. On
-       the server build post's output queue head through the staging-line
-       merge into ``acc_done_r`` (-204.2 ps). On both builds the feeder's
-       pass-table correction into port A's operand and the transpose fill
-       flags (-203.8 and -202.3 ps), the same correction through the
-       feeder's context-idle output into the finalize arbiter of ras (-101.4
-       and -94.2 ps), and feeder port B's request through the scratchpad
-       bank arbiter's ready into the write engine's issue queue (-50.4 and
-       -44.6 ps). The edge accumulator lane alone misses by 139.9 ps from the
-       half's column register through its block sum and the join add. These
-       figures come from the tree before the feeder's pass table was voted.
-       With it, the edge feeder alone meets the clock with +302.0 ps and the
-       correction is gone from the feeder's paths, but the whole design has
-       not been timed again, and the server feeder has not been timed whole.
+     - Missed after three attempts. The edge build, timed whole at the slow
+       corner (``make sta BUILD=edge``) on this tree before the feeder's
+       cross-port hints were registered, misses by 463.3 ps with 1,276
+       failing endpoints. Every failing path starts at feeder port B's
+       stuck-request output and runs through port A's next request, port B's
+       request and the scratchpad bank arbiter's ready into the feeder's
+       operand generator A, the read engine, the accumulator, the
+       scratchpad, post or the write engine. That chain came with the change
+       that lets port B pass bank conflicts with port A. The paths of the
+       previous attempt (post's staging-line merge, the feeder's idle output
+       into ras, the scratchpad ready into the write engine's issue queue,
+       the edge accumulator lane) now meet the clock in their units. The
+       server build was timed whole only before these changes (-204.2 ps)
+       and since then only unit by unit for post (+198.8 ps), the
+       accumulator lane (+227.2 ps), the write engine (+227.7 ps) and the
+       ras context (+333.5 ps).
    * - 99 % of single-bit upsets detected or corrected
-     - Measured only in part, after two attempts. The second server campaign
-       (``make campaign``, that is ``dv/fault/campaign.sh -b server -n 2000
-       -j 2``) was stopped after 1,681 of its 2,000 upsets (upsets 0 to 837
-       and 1,000 to 1,842), on the RTL with the protected lane stash and
-       preload counters and with the drain-tree registers in the sample.
-       1,444 had no effect, 204 were corrected and 33 detected, with no
-       wrong result and no hang. So 100.00 % of the 237 upsets with an effect
-       were detected or corrected, which is 14.10 % of all upsets, and no
-       upset was missed. Upsets 838 to 999 and 1,843 to 1,999 have not run.
-       The first attempt (1,179 upsets, before the stash was protected)
-       reached 98.92 % with two hangs in the lane stash pointers. You can
-       summarize a stopped or running campaign with ``dv/fault/campaign.sh
-       -S`` on its folder.
-   * - Products a cycle in each format and orientation
-     - Measured as products a busy array cycle from ARRAY_BUSY (``make
-       test``, top_rate_int8, top_rate_int4, top_rate_e4m3 and
-       top_rate_mxfp4), orientations An Bn, At Bn, An Bt and At Bt. Small
-       build: INT8 63.9, 64.0, 64.0 and 64.0 against 64, E4M3 64.0 in every
-       orientation, INT4 and MXFP4 128.0 in every orientation. Edge build:
-       INT8 511.0, 512.0, 512.0 and 512.0 against 512, INT4 1,020.0,
-       1,024.0, 1,024.0 and 1,024.0 against 1,024. Every orientation reaches
-       the tests' 99 % of the peak. Server build, on the tree before the
-       feeder passed bank conflicts between its ports (``make perf``): INT8
-       and E4M3 1,938.2, 2,044.0, 2,048.0 and 2,048.0 against 2,048, INT4
-       and MXFP4 3,905.3, 4,082.0, 4,096.0 and 4,096.0 against 4,096. The
-       utilization of a 512 x 512 x 1024 job was measured in INT8 in every
-       orientation and in INT4 and MXFP4 with neither operand transposed
-       (README). The other rows of E4M3, INT4 and MXFP4 have not run.
+     - Measured only in part, after three attempts. The third server campaign
+       (``dv/fault/campaign.sh -b server -n 2000 -j 4``, seed 2026), on this
+       tree's RTL before the timing fixes, was stopped after 436 of its 2,000
+       upsets (0 to 111, 500 to 605, 1,000 to 1,108 and 1,500 to 1,608),
+       because its four simulations ran at 1.4 to 7.3 upsets a minute in all
+       on a loaded machine. 381 had no effect, 47 were corrected and 8
+       detected (seven by tile-buffer parity at writeback, one by a second
+       checksum mismatch after its retry), with no wrong result and no hang.
+       So 100.00 % of the 55 upsets with an effect were detected or
+       corrected, which is 12.61 % of all upsets. At the best pace seen the
+       whole campaign needs four to five hours. The second campaign, on an
+       older accumulator, stopped after 1,681 upsets with 100.00 % of 237,
+       and the first reached 98.92 % with two hangs in the lane stash
+       pointers, since protected. 30 upsets fired the array cell's bubble
+       assertions after a product or negate bit was flipped in an idle
+       cycle, all without a wrong result. You can summarize a stopped or
+       running campaign with ``dv/fault/campaign.sh -S`` on its folder.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.859 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
@@ -136,16 +121,6 @@ Weaknesses found by review, probes and unit tests
        top_preload_upset_retry with ``pre_row_r`` (seed 99 small, seed 136
        edge) ran with 2 and 5 upsets into a changing counter, each retried,
        with no assertion failure.
-   * - Assertion failures in upset tests
-     - The upset lists run with ``+verilator+error+limit+1000``, and a test's
-       verdict comes from its own result line and exit code, so an RTL
-       assertion that fails after an upset does not fail the test. On the
-       edge build top_stash_upset_retry (seed 128) logged two failures of
-       the fold-loop assertion of ``abx_acc_half.sv`` after upsets of a
-       stash column bit, and on the small build top_mxfp4_tag_upset logged
-       one failure in ``abx_array_cell.sv``. Both tests still checked D and
-       passed. The cause of the fold-loop failure is not known, because the
-       property cannot fail in the RTL without an upset of its own inputs.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
@@ -206,10 +181,10 @@ Weaknesses found by review, probes and unit tests
    * - Accumulator unit testbench on the server configuration
      - The accumulator testbench's test program builds without C++
        optimization, because gcc takes over an hour to optimize it. Its
-       server configuration built in 1,341 s and ran 38 minutes on a shared
-       machine without a verdict before it was stopped, so it runs in ``make
-       long`` (suite acc_server) and CI runs the small and edge
-       configurations.
+       server configuration built in 1,641 s and ran about 95 minutes on a
+       shared machine, with 23 tests passed and 2 failed (Failing tests),
+       before it was stopped, so it runs in ``make long`` (suite acc_server)
+       and CI runs the small and edge configurations.
    * - Unit test scripts
      - Every unit testbench script builds and runs through the shared runner
        ``dv/unit/run_unit.sh``. The accumulator testbench's own code still
@@ -278,28 +253,41 @@ Features and sign-off steps not yet built
   ``formal/abx_fv_walk.sby``, outside CI) and on the random Verilator run of
   ``make formal``.
 - Layout (``make pnr``): only seq has been laid out, and it meets every
-  criterion. csr, ras and cmpl (15,949, 19,021 and 27,487 cells at the layout
-  build's sizes) were not run in the time available. ring, post, wdma, rdma,
-  array, feed, spad and acc have 46,306 to 139,180 cells even at the layout
-  build's sizes, and the parameter package cannot make them smaller without
-  changing other sizes, so they have not been laid out. ``make pnr`` also ran
-  a unit's whole flow again from its synthesis output although its finished
-  layout was current. The cause was not found.
+  criterion. csr (15,949 cells at the layout build's sizes) was stopped in
+  detailed routing after 1 h 42 min on a loaded machine, with 1,792
+  violations left at 80 % of the second pass; global routing had no overflow
+  and an estimated worst setup slack of +258.6 ps at WC. ras and cmpl have
+  not been run. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
+  array, integer formats, one post lane, four banks) the flow's synthesis
+  step gives array 25,842 cells, post 33,619, ring 39,339, acc 46,915, spad
+  62,490 and wdma 71,282 (feed 73,077 and rdma about 83,000 at nearby
+  settings), and none of them has been laid out. Smaller sizes need
+  parameters that the package lacks: the line width follows the port, which
+  cannot go below 256 bits, the array needs at least 2 x 8, and the sizes
+  of rdma, wdma and spad are fixed in their own unit packages.
+- The read and write engines cast their per-queue caps (32 and 16) to
+  counters sized from ``AXI_MAX_RD`` and ``AXI_MAX_WR``. Below 32 read and
+  16 write tracker entries the cap becomes zero and no operand read or D
+  write is issued. No build uses such values, and nothing checks for them
+  at elaboration.
 - Gate-level check (``make gl``): not passed. Icarus ran out of memory
   (stopped at 7.0 GB, about 12 GB needed) while it compiled the 1,006,236-cell
   small-build netlist on a shared machine, so neither the reset-from-X check
   nor the INT8 job has run on the netlist.
 - The server upset campaign (``make campaign``) has not run to its end (see
-  Targets). The first six upset tests of ``dv/tests/fault_server.list``
-  passed on the server build, and the eleven stash and preload rows added
-  since have not run there. They run in ``make long`` and not in CI, because
-  the server fault-injection testbench takes 22 to 36 minutes to build.
-- Of the 30 tests of ``dv/tests/server_long.list``, which run on the server
-  build only in ``make long``, 29 have run on the server build and passed.
-  These runs were on the RTL before the protected accumulator stash and the
-  registered fence gather of the read tracker. They include
-  top_port_read_limit (576,425 cycles, 64 reads outstanding for 3,986
-  cycles), top_port_write_limit (140,316 cycles, 32 writes outstanding for
-  41,331 cycles) and the polling version of top_scrub_idle_line (263,549
-  cycles). top_port_limits has no verdict there. It needs about 2.5 million
-  cycles, and no run has gone past 600,000 cycles without an error.
+  Targets). The first 14 rows of ``dv/tests/fault_server.list`` (upset
+  retries, stash upsets) pass on the server build on this tree's RTL.
+  top_preload_upset_retry (seeds 109 to 111), top_mxfp4_tag_upset,
+  top_hazard_upset_retry and top_row_upset_waiting have not run there. They
+  run in ``make long`` and not in CI, because the server fault-injection
+  testbench takes 22 to 45 minutes to build.
+- Of the 30 tests of ``dv/tests/server_long.list``, 20 ran on the server build on this tree's RTL
+  (before the timing fixes) and passed. top_int8_multi_super and
+  top_scrub_idle_line were stopped without a verdict (below 100,000 and
+  just over 200,000 cycles, at 80 to 350 cycles a second on a loaded
+  machine). The other eight, top_spad_single_bit, top_spad_double_bit,
+  top_log_stray_flood, top_irq_ack_race, top_mxfp4_super_tile and the three
+  port-limit tests, have not run on this tree. top_port_limits has never had a verdict on the
+  server build: it needs about 2.5 million cycles. The server list as a
+  whole last ran on an older tree (45 of 46 passed, and the failing test's
+  wait has been fixed since).

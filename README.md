@@ -28,6 +28,7 @@ One package (`rtl/pkg/abx_cfg_pkg.sv`) defines the builds, selected by a define.
 | edge | `rtl/abx_edge.f` | 32 x 16 + check column | INT8, INT4 | 256 KiB | 256 bits | 4 |
 | small (simulation only) | `rtl/abx_small.f` | 8 x 8 + check column | all four | 32 KiB | 256 bits | 4 |
 | wide (simulation only) | `rtl/abx_wide.f` | 8 x 32 + check column | all four | 256 KiB | 512 bits | 8 |
+| gate-level (`make gl` only) | `ABX_BUILD_GL` | 4 x 8 + check column | INT8, INT4 | 16 KiB | 256 bits | 2 |
 
 ## Features
 
@@ -61,21 +62,21 @@ CI runs three builds at the top level:
 
 The unit testbenches run in `make test` on the small build with coverage instrumentation and without C++ optimization, and on the edge and server builds optimized. `make coverage` in CI reads the data of suite top_small and of the units' small builds instead of building and running them again, so one build serves both targets.
 
-The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench takes about 20 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the tree with MXFP4 at full rate and before the feeder, accumulator and timing changes of this release: 45 of its 46 tests passed, every MXFP4 and E4M3 test with D equal to the model, and top_context_reuse_isolation failed (`doc/known_issues.rst`).
+The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench takes about 20 minutes to compile. Every test of that list still runs in CI on the wide build. The server list last ran whole on the server build on the tree with MXFP4 at full rate, before the feeder, accumulator and timing changes that followed: 45 of its 46 tests passed, every MXFP4 and E4M3 test with D equal to the model, and top_context_reuse_isolation failed. That test waited for an order of operand reads that `doc/interface.rst` does not give, and with its wait changed to acceptance it passes on the server, wide and small builds. On this tree 20 of the 29 tests of the server long list and every row of `dv/tests/server_perf.list` passed on the server build; the rest of the long list has not run there (`doc/known_issues.rst`).
 
-`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 4,794 s of wall time (79.9 minutes, target 100) and 8,456 s of CPU time (user and system, `/usr/bin/time -v`), with 1,882 passed and 0 failed. It ran on the tree of the CI changes, before the feeder, accumulator, timing, layout and formal changes of this release were merged, while other jobs used the other six cores. The lane of lint, elab, formal and mutants ended after 2,502 s, and the test lane set the total. On the final tree, `taskset -c 2-7 bash .ci/run` (six cores, so the six targets ran side by side) on a clean clone with an empty HOME took 2,169 s of wall time and 9,391 s of CPU time, with 1,929 passed and 0 failed, against the 30 minutes aimed at for eight cores (`doc/known_issues.rst`). The test target set that total (2,154 s), with the accumulator unit testbench last.
+`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,647 s of wall time (94.1 minutes, target 100) and 9,866 s of CPU time (user and system, `/usr/bin/time -v`), with 1,927 passed and 0 failed. It ran on the tree before the timing fixes of post, the write engine, the finalize arbiter and the accumulator lane were merged, while other builds and simulations kept the other six cores busy (load average above 30) and memory short. The lane of lint, elab, formal and mutants ended after 3,497 s, and the test lane set the total. An earlier two-core run, on an older tree and a quieter machine, took 4,794 s. The table below gives the two-core run's figures.
 
 | CI target or build, two-core run | compile | whole |
 |---|---|---|
-| top_small (small, fault-injection testbench with coverage) | 416 s wall, 409 s CPU | 1,087 s wall, 942 s CPU |
-| top_wide (wide) | 274 s wall, 299 s CPU | 470 s wall, 448 s CPU, 46 of 46 pass |
-| top_edge (edge) | 229 s wall, 258 s CPU | 1,034 s wall, 1,001 s CPU, 77 pass and 2 known failures |
-| test (the three suites above and the unit testbenches) | | 4,788 s wall, 5,786 s CPU |
-| mutants (29 rows) | | 1,818 s wall, 1,964 s CPU |
-| elab | | 331 s wall, 327 s CPU |
-| formal | | 189 s wall, 207 s CPU |
-| lint | | 164 s wall, 163 s CPU |
-| coverage (reads the data of test) | | 6 s |
+| top_small (small, fault-injection testbench with coverage) | 343 s wall, 341 s CPU | 913 s wall, 881 s CPU, 109 of 109 pass |
+| top_wide (wide) | 706 s wall, 495 s CPU | 874 s wall, 630 s CPU, 46 of 46 pass |
+| top_edge (edge) | 276 s wall, 305 s CPU | 1,213 s wall, 1,125 s CPU, 79 of 79 pass |
+| test (the three suites above and the unit testbenches) | | 5,643 s wall, 6,522 s CPU |
+| mutants (29 rows) | | 2,585 s wall, 2,416 s CPU |
+| elab | | 363 s wall, 359 s CPU |
+| formal | | 395 s wall, 408 s CPU |
+| lint | | 154 s wall, 154 s CPU |
+| coverage (reads the data of test) | | 4 s |
 
 | target | what it runs | in CI |
 |---|---|---|
@@ -89,8 +90,8 @@ The server list on the server build (suite top_server, `dv/tests/server.list`) m
 | `make mutants` | the table of deliberate test bugs in `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run against the test named in its row | yes |
 | `make formal` | the SymbiYosys proofs in `formal/` and a Verilator run of each harness with its concurrent assertions | yes |
 | `make synth BUILD=server\|edge` | Yosys synthesis for ASAP7 with the hierarchy kept and every adder built as a Kogge-Stone prefix tree, one run for the shared modules, one for each unit and one for the top, reusing parts whose sources have not changed; then `make sta`; also checks that every voted register keeps its three copies; needs `FLOW_HOME` | no |
-| `make pnr [PNR_UNITS=...]` | the stock OpenROAD flow on ASAP7, each unit laid out alone from `pnr/config.mk` and `pnr/abx.sdc` at the sizes of the layout build (`ABX_BUILD_PNR`), then `make pnr-check` (`pnr/check.py`), which fails a unit on a DRC violation, an unrouted net, negative setup or hold slack at the WC or BC corner, a port without its minimum and maximum delay, or a report it cannot read; needs `FLOW_HOME` | no |
-| `make gl` | synthesizes the small build and runs one INT8 job from reset from X on the netlist in Icarus with the platform's cell models (`dv/gl/`) | no |
+| `make pnr [PNR_UNITS=...]` | the stock OpenROAD flow on ASAP7, each unit laid out alone from `pnr/config.mk` and `pnr/abx.sdc` at the sizes of the layout build (`ABX_BUILD_PNR`) or, for ring, post, wdma, rdma, array, feed, spad and acc, of the reduced layout build (`ABX_BUILD_PNR_MIN`); `pnr/run.sh` skips a unit whose preprocessed sources, settings and tools match its last finished run and resumes a stopped one; then `make pnr-check` (`pnr/check.py`), which fails a unit on a DRC violation, an unrouted net, negative setup or hold slack at the WC or BC corner, a port without its minimum and maximum delay, or a report it cannot read; needs `FLOW_HOME` | no |
+| `make gl` | synthesizes the gate-level build (`ABX_BUILD_GL`) for ASAP7 in one Yosys run, with the RAM wrappers as behavioural arrays and each synchronous reset kept as a gate at its flop (`syn/gl_synth.tcl`), then simulates the netlist in Icarus with the platform's cell models from X: the twelve control outputs of `abx_top` low in reset and known on every cycle after it, and one INT8 job whose D, status block and used ring are checked against the reference model (`dv/gl/`); needs `FLOW_HOME` | no |
 | `make sta BUILD=server\|edge` | timing of an existing netlist at the slow corner with OpenSTA: each repeated module is timed alone and leaves a timing model, each unit is timed whole with those models and with buffers at its ports, and the whole design is timed flat from the buffered units, with the port delays of the constraints only at the ports of `abx_top`; `syn/report.py` judges each unit on its register-to-register slack and the whole design on its worst slack | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
@@ -102,13 +103,13 @@ Each figure below names the target or script that measured it in this tree. Targ
 
 | measurement | result | measured by |
 |---|---|---|
-| MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 88.4 % (148,274 cycles) / 95.6 % (137,102) / 91.6 % (143,028) / 93.9 % (139,638), target 85 % (at most 154,202 cycles). INT4 An Bn 83.8 % (78,218 cycles for 65,536 ideal) and MXFP4 An Bn 79.6 % (82,319), no target. The other INT4 and MXFP4 orientations and every E4M3 row were not measured. Measured on the tree before the feeder, accumulator and timing changes of this release. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
-| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | -7 cycles: one job spans 14,394 cycles and two jobs 22,579, so the second job adds 8,185 cycles for its 8,192 cycles of passes. With two accumulator slots, before the third, the gap was 1,839 cycles. | `make perf` (top_perf_queue_gap) |
+| MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 94.0 % (139,417 cycles) / 95.6 % (137,102) / 92.0 % (142,522) / 93.9 % (139,649), target 85 % (at most 154,202 cycles). E4M3 93.9 / 95.1 / 92.3 / 93.5 %, INT4 88.8 / 91.7 / 83.1 / 88.9 %, MXFP4 81.8 / 82.3 / 80.9 / 81.7 %, no target for these three. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
+| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | -15 cycles: one job spans 14,391 cycles and two jobs 22,568, so the second job adds 8,177 cycles for its 8,192 cycles of passes. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
-| Upset campaign, server build | Stopped after 1,681 of 2,000 upsets (0 to 837 and 1,000 to 1,842) in INT8 and INT4 jobs: 1,444 without effect, 204 corrected, 33 detected, no wrong result and no hang. 100.00 % of the 237 upsets with an effect were detected or corrected (14.10 % of all upsets), target 99 %. | `make campaign` (stopped) |
-| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 64.0 in every orientation against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server, on the tree before the feeder passed bank conflicts between its ports: INT8 and E4M3 1,938.2 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 3,905.3 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
+| Upset campaign, server build | On this tree's RTL stopped after 436 of 2,000 upsets (0 to 111, 500 to 605, 1,000 to 1,108 and 1,500 to 1,608) in INT8 and INT4 jobs: 381 without effect, 47 corrected, 8 detected, no wrong result and no hang, so 100.00 % of the 55 upsets with an effect were detected or corrected (12.61 % of all upsets), target 99 %. An earlier campaign on an older accumulator stopped after 1,681 upsets with 100.00 % of 237. | `make campaign` with `-j 4` (stopped) |
+| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 64.0 in every orientation against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
 | Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the testbench's A, B and scale ports answering without and with the scratchpad's bank conflicts | `dv/unit/feed/run.sh` |
 | Array busy cycles over the span of a 512 x 512 x 1024 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | INT8 100 %, INT4 99.2 % (4,064 of 4,096 products a cycle), MXFP4 99.6 % (4,080 of 4,096); 97.9 % over the whole run from the first load | `dv/unit/seq/run.sh` (perf_gemm) |
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.859 beats a cycle (server), 0.890 (edge) | `dv/unit/rdma/run.sh` |
@@ -119,8 +120,8 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (969 of 975 points), branches 98.6 % (1,839 of 1,866), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the six-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample, 111 rows on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Server build: the server list (46 tests) on the tree with MXFP4 at full rate, before the feeder, accumulator and timing changes of this release: 45 pass and top_context_reuse_isolation fails. The server long list has not run on this tree. | `make test` (suites top_small, top_wide, top_edge); `make long` (suites top_server, server_long) |
-| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, no DRC violation, every one of 16,449 nets routed, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC); 123 minutes and 5.2 GB with two cores on a shared machine. The other eleven units have not been laid out. | `make pnr PNR_UNITS=seq`, `make pnr-check PNR_UNITS=seq` |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the 21 rows of `dv/tests/server_perf.list`, 20 of the 29 tests of the server long list and the first 14 rows of `dv/tests/fault_server.list` pass, none fails; the server list ran whole on an older tree (45 of 46, the 46th fixed since). | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
+| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, no DRC violation, every one of 16,449 nets routed, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC); 123 minutes and 5.2 GB with two cores on a shared machine. csr (15,949 cells) was stopped in detailed routing; the other ten units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS=seq`, `make pnr-check PNR_UNITS=seq` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
@@ -128,26 +129,26 @@ Each figure below names the target or script that measured it in this tree. Targ
 
 Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Every voter keeps three flops per bit on both builds.
 
-The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The figures come from the tree before the feeder's voted pass table and the accumulator's split were merged. The only timing exception is the false path on the reset input, whose reason is in the SDC.
+The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The rows of acc lane, post, wdma and the whole edge design come from this tree (before the feeder's cross-port hint registers, see below). The other rows come from the tree before the feeder's voted pass table and the accumulator's split were merged. The only timing exception is the false path on the reset input, whose reason is in the SDC.
 
 | unit | edge (ps) | edge worst path | server (ps) | server worst path |
 |---|---|---|---|---|
 | acc (lanes as models) | +157.2 | `u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` | +161.6 | same |
-| acc lane alone | -139.9 | half column register through the block sum and the join add into `sum_in_r` | +47.5 | same |
+| acc lane alone | +140.2 | `block_sum` register to `half_sum` | +227.2 | same |
 | array (cells as models) | +1,242.9 | `g_row[31].u_chk/o_bsum` to `check_mask_r` | +1,173.4 | same |
 | cmpl | +688.7 | `fail_slot` to `outstanding_r` | +581.8 | `fail_slot` to `cw_r` |
 | csr | +573.3 | queue event to `counter_value` | +399.5 | same |
 | feed | -202.3 | pass table correction to `u_port_a/i_op`, and to `fill_r` | -203.8 | same |
-| post | +305.8 | `u_out/read_ptr_r` to `acc_done_r` | -204.2 | same, through the staging-line merge |
+| post | +463.0 | | +198.8 | `u_out/read_ptr_r` to `out_beat` |
 | ras | +537.8 | `u_log/rd_ptr_r` to `u_log/job_entry` | +516.6 | `u_log/rd_ptr_r` to `u_log/job_head_r` |
 | rdma | +220.0 | `u_slots/busy_r` to `u_slots/pending_r` | +87.8 | `u_slots/live_r` to `u_track/next_r` |
 | ring | +261.1 | `u_poll/own_err` to `u_poll/fetched_r` | +99.9 | same |
 | seq | +409.4 | `u_issue/ent_valid_r` to `half_cnt_r` | +408.0 | same |
 | spad | +710.6 | response address to the bank address | +506.4 | response valid to `u_corr/count_r` |
-| wdma | +273.2 | burst FIFO read pointer to `u_read/filled_r` | +253.5 | row to the burst FIFO memory |
-| whole design | -202.2 | `u_feed/table_r` to `u_feed/u_port_a/i_op` | -204.2 | `u_post/u_out/read_ptr_r` to `u_post/acc_done_r` |
+| wdma | +125.0 | | +227.7 | |
+| whole design | -463.3 | `u_feed/u_port_b/o_stuck_valid` through port A's next request, port B's request and the scratchpad bank arbiter's ready into `u_feed/u_gen_a` | not timed | |
 
-The whole design fails on three kinds of path beyond the units' own: the pass-table correction of the feeder through its context-idle output into the finalize arbiter of ras (edge -94.2 ps, server -101.4 ps), and the request of feeder port B through the scratchpad bank arbiter's ready into the write engine's issue queue (edge -44.6 ps, server -50.4 ps). The voted pass table removes the correction from the first and from the feeder's own paths; the feeder alone then meets the clock with +302.0 ps on the edge build (`syn/synth.tcl` and `syn/sta.tcl` on `abx_feed`). The whole design has not been timed again since.
+The edge build timed whole (`make synth BUILD=edge`, `make sta BUILD=edge`; 2,160,791 cells, 367,897 flops, 396 RAM macros, 462,144 um2, 80 minutes and 3.3 GB of memory for the flat timing) fails on 1,276 endpoints, worst hold slack +73.8 ps, and every failing path starts at feeder port B's stuck-request output. Port B's stuck request steered port A's next request, which steered port B's request, its address and the scratchpad bank arbiter's ready, and from there the paths end in the feeder's operand generator A (-463.3 ps), the write engine's staging slice (-197.2 ps), the read engine's join FIFO (-328.2 ps), the accumulator (-320.3 ps), post (-233.0 ps) and the scratchpad (-249.8 ps). That chain came with the change that lets port B pass bank conflicts with port A. The finalize path from the feeder's idle output into ras, the staging-line merge of post, the write engine's issue queue behind the scratchpad ready and the accumulator lane's join no longer fail: each now starts from a register (ras `settled_r`, post's placed-beat register, a register slice in the write engine, registered half sums in the lane). The server build was timed only for the changed units, not as a whole design.
 
 ### Formal proofs
 
