@@ -89,6 +89,8 @@ module abx_feed
   bank_t                            next_a_bank;
   logic                             stuck_b_valid;
   bank_t                            stuck_b_bank;
+  logic                             stuck_b_valid_r;
+  bank_t                            stuck_b_bank_r;
   logic                             rsp_b_valid;
   logic                             rsp_b_pop;
   rsp_t                             rsp_b;
@@ -296,26 +298,28 @@ module abx_feed
   );
 
   abx_feed_port u_port_a (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_op_valid    (op_a_valid),
-      .o_op_ready    (op_a_ready),
-      .i_op          (op_a),
-      .i_addr        (addr_a),
-      .o_sp_valid    (o_spa_valid),
-      .i_sp_ready    (i_spa_ready),
-      .o_sp_req      (o_spa_req),
-      .i_sp_rsp_valid(i_spa_rsp_valid),
-      .i_sp_rsp      (i_spa_rsp),
-      .i_avoid_valid (stuck_b_valid),
-      .i_avoid_bank  (stuck_b_bank),
-      .o_next_valid  (next_a_valid),
-      .o_next_bank   (next_a_bank),
-      .o_stuck_valid (),
-      .o_stuck_bank  (),
-      .o_rsp_valid   (rsp_a_valid),
-      .i_rsp_pop     (rsp_a_pop),
-      .o_rsp         (rsp_a)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_op_valid       (op_a_valid),
+      .o_op_ready       (op_a_ready),
+      .i_op             (op_a),
+      .i_addr           (addr_a),
+      .o_sp_valid       (o_spa_valid),
+      .i_sp_ready       (i_spa_ready),
+      .o_sp_req         (o_spa_req),
+      .i_sp_rsp_valid   (i_spa_rsp_valid),
+      .i_sp_rsp         (i_spa_rsp),
+      .i_avoid_valid    (stuck_b_valid_r),
+      .i_avoid_bank     (stuck_b_bank_r),
+      .i_avoid_nxt_valid(stuck_b_valid),
+      .i_avoid_nxt_bank (stuck_b_bank),
+      .o_next_valid     (next_a_valid),
+      .o_next_bank      (next_a_bank),
+      .o_stuck_valid    (),
+      .o_stuck_bank     (),
+      .o_rsp_valid      (rsp_a_valid),
+      .i_rsp_pop        (rsp_a_pop),
+      .o_rsp            (rsp_a)
   );
 
   abx_feed_xbuf #(
@@ -367,27 +371,43 @@ module abx_feed
   );
 
   abx_feed_port u_port_b (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_op_valid    (op_b_valid),
-      .o_op_ready    (op_b_ready),
-      .i_op          (op_b),
-      .i_addr        (addr_b),
-      .o_sp_valid    (o_spb_valid),
-      .i_sp_ready    (i_spb_ready),
-      .o_sp_req      (o_spb_req),
-      .i_sp_rsp_valid(i_spb_rsp_valid),
-      .i_sp_rsp      (i_spb_rsp),
-      .i_avoid_valid (next_a_valid),
-      .i_avoid_bank  (next_a_bank),
-      .o_next_valid  (),
-      .o_next_bank   (),
-      .o_stuck_valid (stuck_b_valid),
-      .o_stuck_bank  (stuck_b_bank),
-      .o_rsp_valid   (rsp_b_valid),
-      .i_rsp_pop     (rsp_b_pop),
-      .o_rsp         (rsp_b)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_op_valid       (op_b_valid),
+      .o_op_ready       (op_b_ready),
+      .i_op             (op_b),
+      .i_addr           (addr_b),
+      .o_sp_valid       (o_spb_valid),
+      .i_sp_ready       (i_spb_ready),
+      .o_sp_req         (o_spb_req),
+      .i_sp_rsp_valid   (i_spb_rsp_valid),
+      .i_sp_rsp         (i_spb_rsp),
+      .i_avoid_valid    (next_a_valid),
+      .i_avoid_bank     (next_a_bank),
+      .i_avoid_nxt_valid(1'b0),
+      .i_avoid_nxt_bank ('0),
+      .o_next_valid     (),
+      .o_next_bank      (),
+      .o_stuck_valid    (stuck_b_valid),
+      .o_stuck_bank     (stuck_b_bank),
+      .o_rsp_valid      (rsp_b_valid),
+      .i_rsp_pop        (rsp_b_pop),
+      .o_rsp            (rsp_b)
   );
+
+  // Register port B's stuck bank before port A, which chooses its line
+  // ahead from the unregistered one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stuck_b_valid_r <= 1'b0;
+    end else begin
+      stuck_b_valid_r <= stuck_b_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stuck_b_bank_r <= stuck_b_bank;
+  end
 
   abx_feed_xbuf #(
       .LANES(ARRAY_COLS)
@@ -467,26 +487,28 @@ module abx_feed
     );
 
     abx_feed_port u_port_mx (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_op_valid    (op_scale_a_valid || op_scale_b_valid),
-        .o_op_ready    (op_scale_ready),
-        .i_op          (op_scale_a_valid ? op_scale_a : op_scale_b),
-        .i_addr        (op_scale_a_valid ? addr_scale_a : addr_scale_b),
-        .o_sp_valid    (o_spmx_valid),
-        .i_sp_ready    (i_spmx_ready),
-        .o_sp_req      (o_spmx_req),
-        .i_sp_rsp_valid(i_spmx_rsp_valid),
-        .i_sp_rsp      (i_spmx_rsp),
-        .i_avoid_valid (1'b0),
-        .i_avoid_bank  ('0),
-        .o_next_valid  (),
-        .o_next_bank   (),
-        .o_stuck_valid (),
-        .o_stuck_bank  (),
-        .o_rsp_valid   (rsp_mx_valid),
-        .i_rsp_pop     (rsp_mx_pop),
-        .o_rsp         (rsp_mx)
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_op_valid       (op_scale_a_valid || op_scale_b_valid),
+        .o_op_ready       (op_scale_ready),
+        .i_op             (op_scale_a_valid ? op_scale_a : op_scale_b),
+        .i_addr           (op_scale_a_valid ? addr_scale_a : addr_scale_b),
+        .o_sp_valid       (o_spmx_valid),
+        .i_sp_ready       (i_spmx_ready),
+        .o_sp_req         (o_spmx_req),
+        .i_sp_rsp_valid   (i_spmx_rsp_valid),
+        .i_sp_rsp         (i_spmx_rsp),
+        .i_avoid_valid    (1'b0),
+        .i_avoid_bank     ('0),
+        .i_avoid_nxt_valid(1'b0),
+        .i_avoid_nxt_bank ('0),
+        .o_next_valid     (),
+        .o_next_bank      (),
+        .o_stuck_valid    (),
+        .o_stuck_bank     (),
+        .o_rsp_valid      (rsp_mx_valid),
+        .i_rsp_pop        (rsp_mx_pop),
+        .o_rsp            (rsp_mx)
     );
 
     // Hand each line to its side's buffer

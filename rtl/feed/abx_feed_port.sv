@@ -24,11 +24,14 @@ module abx_feed_port
     input  logic    i_sp_rsp_valid,
     input  sp_rsp_t i_sp_rsp,
 
-    // Bank that the other feeder port takes this cycle, the bank of the
-    // line this port shows, and that of a chunk's last line that this port
-    // cannot put off
+    // Bank that the other feeder port takes, as a register, and its value
+    // in the next cycle. The bank of the line this port will show in the
+    // next cycle, and that of a chunk's last line that this port cannot put
+    // off.
     input  logic  i_avoid_valid,
     input  bank_t i_avoid_bank,
+    input  logic  i_avoid_nxt_valid,
+    input  bank_t i_avoid_nxt_bank,
     output logic  o_next_valid,
     output bank_t o_next_bank,
     output logic  o_stuck_valid,
@@ -75,25 +78,32 @@ module abx_feed_port
   logic       [   REQ_SLOTS-1:0] kept_end;
   logic                          load_slot;
   logic       [   REQ_SLOTS-1:0] load;
+  logic                          swap_nxt;
+  logic                          sel_nxt;
+  logic                          next_valid_nxt;
+  logic                          next_valid_r;
+  bank_t                         next_bank_nxt;
+  bank_t                         next_bank_r;
 
   // Request window with check bits over each request. The control copy
   // of the last and pass end flags wins over the stored ones, because the
   // flags move to the older line when a chunk's last line passes it. The
   // bank is a hint that only picks the order, so it has no check bits.
-  op_t                           req_op_r      [  REQ_SLOTS];
-  line_addr_t                    req_addr_r    [  REQ_SLOTS];
-  logic       [ REQ_CHECK_W-1:0] req_check_r   [  REQ_SLOTS];
-  bank_t                         bank_hint_r   [  REQ_SLOTS];
+  op_t                           req_op_r       [  REQ_SLOTS];
+  line_addr_t                    req_addr_r     [  REQ_SLOTS];
+  logic       [ REQ_CHECK_W-1:0] req_check_r    [  REQ_SLOTS];
+  bank_t                         bank_hint_r    [  REQ_SLOTS];
+  bank_t                         bank_hint_nxt  [  REQ_SLOTS];
   logic       [ REQ_CHECK_W-1:0] req_check_in;
   op_t                           tag_out;
   logic       [  OP_CHECK_W-1:0] tag_check;
-  op_t                           req_op_fixed  [  REQ_SLOTS];
-  line_addr_t                    req_addr_fixed[  REQ_SLOTS];
+  op_t                           req_op_fixed   [  REQ_SLOTS];
+  line_addr_t                    req_addr_fixed [  REQ_SLOTS];
   line_addr_t                    req_addr;
 
   // Read pipe
-  op_t                           pipe_op_r     [SPAD_RD_LAT];
-  logic       [  OP_CHECK_W-1:0] pipe_check_r  [SPAD_RD_LAT];
+  op_t                           pipe_op_r      [SPAD_RD_LAT];
+  logic       [  OP_CHECK_W-1:0] pipe_check_r   [SPAD_RD_LAT];
   logic                          arrive;
   op_t                           arrive_op;
   rsp_t                          arrive_rsp;
@@ -212,23 +222,60 @@ module abx_feed_port
       req_op_r[0]    <= req_op_r[1];
       req_addr_r[0]  <= req_addr_r[1];
       req_check_r[0] <= req_check_r[1];
-      bank_hint_r[0] <= bank_hint_r[1];
     end
     for (int i = 0; i < REQ_SLOTS; i++) begin
       if (load[i]) begin
         req_op_r[i]    <= i_op;
         req_addr_r[i]  <= i_addr;
         req_check_r[i] <= req_check_in;
-        bank_hint_r[i] <= bank_of(i_addr);
       end
     end
   end
 
+  // Move the bank hints with their requests
+  always_comb begin
+    bank_hint_nxt = bank_hint_r;
+    if (issue && !sel) begin
+      bank_hint_nxt[0] = bank_hint_r[1];
+    end
+    for (int i = 0; i < REQ_SLOTS; i++) begin
+      if (load[i]) begin
+        bank_hint_nxt[i] = bank_of(i_addr);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_hint_r <= bank_hint_nxt;
+  end
+
   assign o_sp_valid = sel_valid && !ctl.req_end[sel];
 
+  // Choose the next cycle's line ahead, from the next window and the next
+  // avoid bank, and register its bank for the other feeder port. The other
+  // port then never waits in a cycle for this port's choice.
+  assign swap_nxt = i_avoid_nxt_valid && ctl_nxt.req_valid == '1 && !ctl_nxt.req_last[0] &&
+      !ctl_nxt.req_end[1] && bank_hint_nxt[0] == i_avoid_nxt_bank &&
+      bank_hint_nxt[1] != i_avoid_nxt_bank;
+  assign sel_nxt = ctl_nxt.shown ? ctl_nxt.shown_sel : swap_nxt;
+  assign next_valid_nxt = ctl_nxt.req_valid[sel_nxt] && !ctl_nxt.req_end[sel_nxt];
+  assign next_bank_nxt = bank_hint_nxt[sel_nxt];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_valid_r <= 1'b0;
+    end else begin
+      next_valid_r <= next_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    next_bank_r <= next_bank_nxt;
+  end
+
   // Banks for the other feeder port
-  assign o_next_valid = o_sp_valid;
-  assign o_next_bank = bank_hint_r[sel];
+  assign o_next_valid = next_valid_r;
+  assign o_next_bank = next_bank_r;
   assign o_stuck_valid = ctl.req_valid[0] && ctl.req_last[0] && !ctl.req_end[0] &&
       !(ctl.shown && ctl.shown_sel);
   assign o_stuck_bank = bank_hint_r[0];
@@ -380,6 +427,14 @@ module abx_feed_port
   assert property (fifo_valid |-> ctl.head_valid);
   // The head holds until it is taken
   assert property (o_rsp_valid && !i_rsp_pop |=> o_rsp_valid && $stable(o_rsp));
+  // The registered hint is the line shown, given the avoid bank it was chosen for
+  assert property (i_avoid_valid == $past(
+      i_avoid_nxt_valid
+  ) && i_avoid_bank == $past(
+      i_avoid_nxt_bank
+  ) && $past(
+      i_rst_n
+  ) |-> o_next_valid == o_sp_valid && (!o_sp_valid || o_next_bank == bank_hint_r[sel]));
 `endif
 
 endmodule
