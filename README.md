@@ -109,7 +109,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
 | Upset campaign, server build | On this tree's RTL stopped after 436 of 2,000 upsets (0 to 111, 500 to 605, 1,000 to 1,108 and 1,500 to 1,608) in INT8 and INT4 jobs: 381 without effect, 47 corrected, 8 detected, no wrong result and no hang, so 100.00 % of the 55 upsets with an effect were detected or corrected (12.61 % of all upsets), target 99 %. An earlier campaign on an older accumulator stopped after 1,681 upsets with 100.00 % of 237. | `make campaign` with `-j 4` (stopped) |
-| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 64.0 in every orientation against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
+| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 63.9 / 64.0 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
 | Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the testbench's A, B and scale ports answering without and with the scratchpad's bank conflicts | `dv/unit/feed/run.sh` |
 | Array busy cycles over the span of a 512 x 512 x 1024 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | INT8 100 %, INT4 99.2 % (4,064 of 4,096 products a cycle), MXFP4 99.6 % (4,080 of 4,096); 97.9 % over the whole run from the first load | `dv/unit/seq/run.sh` (perf_gemm) |
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.859 beats a cycle (server), 0.890 (edge) | `dv/unit/rdma/run.sh` |
@@ -122,6 +122,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
 | Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the 21 rows of `dv/tests/server_perf.list`, 20 of the 29 tests of the server long list and the first 14 rows of `dv/tests/fault_server.list` pass, none fails; the server list ran whole on an older tree (45 of 46, the 46th fixed since). | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, no DRC violation, every one of 16,449 nets routed, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC); 123 minutes and 5.2 GB with two cores on a shared machine. csr (15,949 cells) was stopped in detailed routing; the other ten units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS=seq`, `make pnr-check PNR_UNITS=seq` |
+| Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,274 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Icarus run 19 minutes 40 s, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
@@ -138,7 +139,7 @@ The table gives each unit's worst register-to-register slack at the slow corner 
 | array (cells as models) | +1,242.9 | `g_row[31].u_chk/o_bsum` to `check_mask_r` | +1,173.4 | same |
 | cmpl | +688.7 | `fail_slot` to `outstanding_r` | +581.8 | `fail_slot` to `cw_r` |
 | csr | +573.3 | queue event to `counter_value` | +399.5 | same |
-| feed | -202.3 | pass table correction to `u_port_a/i_op`, and to `fill_r` | -203.8 | same |
+| feed | +265.6 | `u_ptr/copy_r` to `u_port_a/i_op` (after the bank hints between the ports were registered) | -203.8 | pass table correction to `u_port_a/i_op` (before the voted pass table) |
 | post | +463.0 | | +198.8 | `u_out/read_ptr_r` to `out_beat` |
 | ras | +537.8 | `u_log/rd_ptr_r` to `u_log/job_entry` | +516.6 | `u_log/rd_ptr_r` to `u_log/job_head_r` |
 | rdma | +220.0 | `u_slots/busy_r` to `u_slots/pending_r` | +87.8 | `u_slots/live_r` to `u_track/next_r` |
@@ -148,7 +149,7 @@ The table gives each unit's worst register-to-register slack at the slow corner 
 | wdma | +125.0 | | +227.7 | |
 | whole design | -463.3 | `u_feed/u_port_b/o_stuck_valid` through port A's next request, port B's request and the scratchpad bank arbiter's ready into `u_feed/u_gen_a` | not timed | |
 
-The edge build timed whole (`make synth BUILD=edge`, `make sta BUILD=edge`; 2,160,791 cells, 367,897 flops, 396 RAM macros, 462,144 um2, 80 minutes and 3.3 GB of memory for the flat timing) fails on 1,276 endpoints, worst hold slack +73.8 ps, and every failing path starts at feeder port B's stuck-request output. Port B's stuck request steered port A's next request, which steered port B's request, its address and the scratchpad bank arbiter's ready, and from there the paths end in the feeder's operand generator A (-463.3 ps), the write engine's staging slice (-197.2 ps), the read engine's join FIFO (-328.2 ps), the accumulator (-320.3 ps), post (-233.0 ps) and the scratchpad (-249.8 ps). That chain came with the change that lets port B pass bank conflicts with port A. The finalize path from the feeder's idle output into ras, the staging-line merge of post, the write engine's issue queue behind the scratchpad ready and the accumulator lane's join no longer fail: each now starts from a register (ras `settled_r`, post's placed-beat register, a register slice in the write engine, registered half sums in the lane). The server build was timed only for the changed units, not as a whole design.
+The edge build timed whole (`make synth BUILD=edge`, `make sta BUILD=edge`; 2,160,791 cells, 367,897 flops, 396 RAM macros, 462,144 um2, 80 minutes and 3.3 GB of memory for the flat timing) fails on 1,276 endpoints, worst hold slack +73.8 ps, and every failing path starts at feeder port B's stuck-request output. Port B's stuck request steered port A's next request, which steered port B's request, its address and the scratchpad bank arbiter's ready, and from there the paths end in the feeder's operand generator A (-463.3 ps), the write engine's staging slice (-197.2 ps), the read engine's join FIFO (-328.2 ps), the accumulator (-320.3 ps), post (-233.0 ps) and the scratchpad (-249.8 ps). That chain came with the change that lets port B pass bank conflicts with port A. The finalize path from the feeder's idle output into ras, the staging-line merge of post, the write engine's issue queue behind the scratchpad ready and the accumulator lane's join no longer fail: each now starts from a register (ras `settled_r`, post's placed-beat register, a register slice in the write engine, registered half sums in the lane). The bank hints that the feeder's two ports pass each other now come from registers, so no port's request depends on the other port's request in the same cycle, and the edge feeder alone meets the clock with +265.6 ps. The whole design has not been timed since, and the server build was timed only for the changed units, not as a whole design.
 
 ### Formal proofs
 
