@@ -124,7 +124,15 @@ module abx_acc_half
   assign value_seq = drain_r.pass_seq;
 
   // Slots are started in pass order, so a block that belongs to a later slot than the
-  // current one means the passes in between lost their drains.
+  // current one means the passes in between lost their drains. Skip ahead only when the
+  // block's second drain, one cycle behind on the input, carries the same pass number,
+  // because an upset of the first drain's number alone would give the block to a queued
+  // pass and leave the current one waiting.
+  logic next_agrees;
+
+  assign next_agrees = i_drain.valid && i_drain.pass_seq == value_seq &&
+      i_drain.pass_last == drain_r.pass_last;
+
   always_comb begin
     logic [SLOT_W-1:0] candidate;
     logic [ SLOTS-1:0] earlier;
@@ -139,7 +147,7 @@ module abx_acc_half
       owned = 1'b0;
       for (int d = 0; d < SLOTS; d++) begin
         if (!owned && i_slot[candidate].active && !arrived[candidate] &&
-            i_slot[candidate].seq == value_seq) begin
+            i_slot[candidate].seq == value_seq && (d == 0 || next_agrees)) begin
           owner = candidate;
           owned = 1'b1;
           switch_pass = d != 0;
@@ -694,6 +702,9 @@ module abx_acc_half
 
   // A dropped pass owns no drain
   assert property (cvt_in |-> !i_slot[owner].skipped);
+
+  // A block skips ahead of the current pass only on two drains that agree
+  assert property (block_start && switch_pass |-> next_agrees);
 
 `endif
 
