@@ -71,7 +71,7 @@ BUILD     ?= server
 SYN_OUT   := $(BUILD_DIR)/synth/$(BUILD)
 SYN_UNITS := csr ras ring cmpl seq rdma wdma spad feed array acc post
 SYN_PARTS := shared top $(addprefix abx_,$(SYN_UNITS))
-SYN_SOURCES := $(shell cat rtl/abx_common.f) syn/synth.tcl syn/asap7.tcl syn/abx_ram_sp.sv \
+SYN_SOURCES := $(shell cat rtl/abx_common.f) syn/synth.tcl syn/synth_steps.tcl syn/asap7.tcl syn/abx_ram_sp.sv \
                syn/abx_ram_1r1w.sv syn/abx_ram_lib.txt syn/abx_ram_map.v
 
 .PHONY: sta sta-none sta-top
@@ -167,7 +167,7 @@ pnr-check:
 GL_OUT     := $(abspath $(BUILD_DIR))/gl
 GL_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GL_SOURCES := $(shell cat rtl/abx_common.f) syn/gl_synth.tcl syn/gl_reset_map.v syn/asap7.tcl \
+GL_SOURCES := $(shell cat rtl/abx_common.f) syn/gl_synth.tcl syn/synth_steps.tcl syn/gl_reset_map.v syn/asap7.tcl \
               syn/abx_ram_sp.sv syn/abx_ram_1r1w.sv
 GL_CYCLES  ?= 20000
 IVERILOG   ?= iverilog

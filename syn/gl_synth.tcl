@@ -1,52 +1,26 @@
 # Synthesis of the gate-level build for ASAP7
 yosys -import
 set out $::env(ABX_OUT)
-source syn/asap7.tcl
+source syn/synth_steps.tcl
 
-# Swap the behavioural RAM models for the synthesis bodies
-set files {}
-set flist [open rtl/abx_common.f]
-foreach line [split [read $flist] "\n"] {
-  set file [string trim $line]
-  if {$file eq ""} { continue }
-  if {[file tail $file] in {abx_ram_sp.sv abx_ram_1r1w.sv}} {
-    set file syn/[file tail $file]
-  }
-  lappend files $file
-}
-close $flist
-
-# Unzip the libraries once, because ABC reads plain Liberty only
-file mkdir $out/lib
-set abc_libs {}
-foreach lib $std_libs {
-  set plain $out/lib/[file rootname [file tail $lib]]
-  if {[file extension $lib] eq ".gz"} {
-    if {![file exists $plain]} { exec gzip -dc $lib > $plain }
-    lappend abc_libs $plain
-  } else {
-    lappend abc_libs $lib
-  }
-}
-set dont_use_args {}
-foreach cell $dont_use { lappend dont_use_args -dont_use $cell }
+# Sources and plain libraries
+set files [abx_sources]
+set abc_libs [abx_plain_libs $out]
 
 # Read the design with its hierarchy kept, so that a repeated module is
-# mapped once. Only the arrays of the RAM wrappers become memories.
+# mapped once
 puts "gl_synth: reading"
 foreach lib $abc_libs { read_liberty -lib $lib }
-read_slang --keep-hierarchy --no-implicit-memories --unroll-limit=200000 -D ABX_BUILD_GL \
-  --top abx_top {*}$files
+abx_read -D ABX_BUILD_GL --top abx_top {*}$files
 hierarchy -check -top abx_top
-setattr -set keep 1 w:* a:keep %i %ci1 t:\$*dff* %i
+abx_keep_votes
 
 # Coarse synthesis. The RAM wrappers keep their memories unmapped, so that the
 # netlist holds them as behavioural arrays in place of the platform's macros.
 puts "gl_synth: coarse"
-synth -top abx_top -noshare -booth -run begin:fine
+abx_coarse {-top abx_top}
 opt -fast -full
-techmap -map +/techmap.v -map +/choices/kogge-stone.v
-opt -fast
+abx_map_adders
 
 # Keep every synchronous reset as one gate at its flop's D input. Left to ABC,
 # a reset was folded into reconvergent logic such as r & ~r, which holds X
@@ -54,20 +28,9 @@ opt -fast
 # FIFO in post-processing never left X).
 dfflegalize -cell {$_DFF_P_} x -cell {$_SDFF_P??_} x
 techmap -map syn/gl_reset_map.v
-chformal -remove
-delete t:\$print
 
 # Map to ASAP7 cells
-puts "gl_synth: mapping"
-dfflibmap -liberty $dff_lib {*}$dont_use_args
-opt
-setundef -zero
-set lib_args {}
-foreach lib $abc_libs { lappend lib_args -liberty $lib }
-abc -D 1740 {*}$lib_args {*}$dont_use_args
-splitnets
-opt_clean -purge
-hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+abx_map_cells gl_synth $abc_libs
 
 # Every cell but the RAM arrays must be a library cell
 select -assert-none t:\$* t:\$mem_v2 %d
