@@ -46,23 +46,20 @@ Targets not met or not measured
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
      - Missed after three attempts. The edge build, timed whole at the slow
-       corner (``make sta BUILD=edge``) on this tree before the bank hints
-       between the feeder's ports were registered, misses by 463.3 ps with 1,276
-       failing endpoints. Every failing path starts at feeder port B's
-       stuck-request output and runs through port A's next request, port B's
-       request and the scratchpad bank arbiter's ready into the feeder's
-       operand generator A, the read engine, the accumulator, the
-       scratchpad, post or the write engine. That chain came with the change
-       that lets port B pass bank conflicts with port A. The paths of the
-       previous attempt (post's staging-line merge, the feeder's idle output
-       into ras, the scratchpad ready into the write engine's issue queue,
-       the edge accumulator lane) now meet the clock in their units. The
-       server build was timed whole only before these changes (-204.2 ps)
-       and since then only unit by unit for post (+198.8 ps), the
-       accumulator lane (+227.2 ps), the write engine (+227.7 ps) and the
-       ras context (+333.5 ps). With the bank hints registered, the edge
-       feeder alone meets the clock with +265.6 ps, but the whole design has
-       not been timed again.
+       corner (``make sta BUILD=edge``) on this tree, misses by 206.5 ps with
+       179 failing endpoints. Every failing path starts in the feeder, and
+       the worst ones at the line address of one feeder port's scratchpad
+       request. The address reaches the scratchpad bank arbiter, whose ready
+       for the other requesters follows from it, and a feeder port's operand
+       ready follows its scratchpad ready. The paths end in the other port's
+       operand generator, the feeder's pointer register, the accumulator and
+       the read engine's join FIFO. The earlier chain from port B's
+       stuck-request output is gone since the bank hints between the ports
+       were registered, and every unit meets the clock register to register.
+       The server build was timed whole only before these changes (-204.2
+       ps) and since then only unit by unit for post (+198.8 ps), the
+       accumulator lane (+227.2 ps), the write engine (+227.7 ps) and the ras
+       context (+333.5 ps).
    * - 99 % of single-bit upsets detected or corrected
      - Measured only in part, after three attempts. The third server campaign
        (``dv/fault/campaign.sh -b server -n 2000 -j 4``, seed 2026), on this

@@ -116,13 +116,13 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.576 beats a cycle (server), 0.453 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,404,428 cells, 1,259,974 flops, 1,585 RAM macros, 1,752,776 um2. Worst setup slack -204.2 ps (`u_post/u_out/read_ptr_r` to `u_post/acc_done_r`), 39,588 failing endpoints, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged; table below. | `make synth BUILD=server`, `make sta BUILD=server` |
-| Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,140,368 cells, 360,854 flops, 396 RAM macros, 459,316 um2. Worst setup slack -202.2 ps (`u_feed/table_r` to `u_feed/u_port_a/i_op`), 9,161 failing endpoints, all on paths that start in the feeder, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged, after which the feeder alone meets the clock with +302.0 ps; table below. | `make synth BUILD=edge`, `make sta BUILD=edge` |
+| Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,167,448 cells, 367,917 flops, 396 RAM macros, 462,360 um2. Worst setup slack -206.5 ps (`u_feed/u_port_b/o_sp_req` to `u_feed/u_gen_a/u_walk/copy_r`), 179 failing endpoints, all on paths that start in the feeder and pass the scratchpad arbiter's ready, worst hold slack +73.8 ps. Table below. | `make synth BUILD=edge`, `make sta BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (969 of 975 points), branches 98.6 % (1,839 of 1,866), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the six-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
 | Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the 21 rows of `dv/tests/server_perf.list`, 20 of the 29 tests of the server long list and the first 14 rows of `dv/tests/fault_server.list` pass, none fails; the server list ran whole on an older tree (45 of 46, the 46th fixed since). | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, no DRC violation, every one of 16,449 nets routed, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC); 123 minutes and 5.2 GB with two cores on a shared machine. csr (15,949 cells) was stopped in detailed routing; the other ten units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS=seq`, `make pnr-check PNR_UNITS=seq` |
-| Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,274 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Icarus run 19 minutes 40 s, 6.0 GB peak. | `make gl` |
+| Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,520 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 13 minutes 32 s together, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
@@ -130,26 +130,28 @@ Each figure below names the target or script that measured it in this tree. Targ
 
 Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Every voter keeps three flops per bit on both builds.
 
-The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The rows of acc lane, post, wdma and the whole edge design come from this tree (before the feeder's cross-port hint registers, see below). The other rows come from the tree before the feeder's voted pass table and the accumulator's split were merged. The only timing exception is the false path on the reset input, whose reason is in the SDC.
+The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The edge column comes from this tree. In the server column the rows of acc lane, post and wdma come from the tree before the bank hints between the feeder's ports were registered, and the other rows from the tree before the feeder's voted pass table and the accumulator's split were merged. The only timing exception is the false path on the reset input, whose reason is in the SDC.
 
 | unit | edge (ps) | edge worst path | server (ps) | server worst path |
 |---|---|---|---|---|
-| acc (lanes as models) | +157.2 | `u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` | +161.6 | same |
-| acc lane alone | +140.2 | `block_sum` register to `half_sum` | +227.2 | same |
+| acc (lanes as models) | +166.5 | `u_slots/u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` | +161.6 | `u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` |
+| acc lane alone | +174.8 | `g_half[0].u_half/col_r` to `half_sum` | +227.2 | `block_sum` register to `half_sum` |
 | array (cells as models) | +1,242.9 | `g_row[31].u_chk/o_bsum` to `check_mask_r` | +1,173.4 | same |
 | cmpl | +688.7 | `fail_slot` to `outstanding_r` | +581.8 | `fail_slot` to `cw_r` |
 | csr | +573.3 | queue event to `counter_value` | +399.5 | same |
-| feed | +265.6 | `u_ptr/copy_r` to `u_port_a/i_op` (after the bank hints between the ports were registered) | -203.8 | pass table correction to `u_port_a/i_op` (before the voted pass table) |
-| post | +463.0 | | +198.8 | `u_out/read_ptr_r` to `out_beat` |
+| feed | +274.2 | `u_ptr/copy_r` to `u_port_a/i_op` | -203.8 | pass table correction to `u_port_a/i_op` (before the voted pass table) |
+| post | +488.9 | `u_in/read_ptr_r` to `g_lane[0].u_lane/i_value` | +198.8 | `u_out/read_ptr_r` to `out_beat` |
 | ras | +537.8 | `u_log/rd_ptr_r` to `u_log/job_entry` | +516.6 | `u_log/rd_ptr_r` to `u_log/job_head_r` |
 | rdma | +220.0 | `u_slots/busy_r` to `u_slots/pending_r` | +87.8 | `u_slots/live_r` to `u_track/next_r` |
 | ring | +261.1 | `u_poll/own_err` to `u_poll/fetched_r` | +99.9 | same |
 | seq | +409.4 | `u_issue/ent_valid_r` to `half_cnt_r` | +408.0 | same |
 | spad | +710.6 | response address to the bank address | +506.4 | response valid to `u_corr/count_r` |
-| wdma | +125.0 | | +227.7 | |
-| whole design | -463.3 | `u_feed/u_port_b/o_stuck_valid` through port A's next request, port B's request and the scratchpad bank arbiter's ready into `u_feed/u_gen_a` | not timed | |
+| wdma | +232.3 | `u_read/u_dburst_fifo/u_prefetch/read_ptr_r` to `u_read/filled_r` | +227.7 | |
+| whole design | -206.5 | `u_feed/u_port_b/o_sp_req` through the scratchpad bank arbiter's ready and port A's operand ready into `u_feed/u_gen_a/u_walk/copy_r` | not timed | |
 
-The edge build timed whole (`make synth BUILD=edge`, `make sta BUILD=edge`; 2,160,791 cells, 367,897 flops, 396 RAM macros, 462,144 um2, 80 minutes and 3.3 GB of memory for the flat timing) fails on 1,276 endpoints, worst hold slack +73.8 ps, and every failing path starts at feeder port B's stuck-request output. Port B's stuck request steered port A's next request, which steered port B's request, its address and the scratchpad bank arbiter's ready, and from there the paths end in the feeder's operand generator A (-463.3 ps), the write engine's staging slice (-197.2 ps), the read engine's join FIFO (-328.2 ps), the accumulator (-320.3 ps), post (-233.0 ps) and the scratchpad (-249.8 ps). That chain came with the change that lets port B pass bank conflicts with port A. The finalize path from the feeder's idle output into ras, the staging-line merge of post, the write engine's issue queue behind the scratchpad ready and the accumulator lane's join no longer fail: each now starts from a register (ras `settled_r`, post's placed-beat register, a register slice in the write engine, registered half sums in the lane). The bank hints that the feeder's two ports pass each other now come from registers, so no port's request depends on the other port's request in the same cycle, and the edge feeder alone meets the clock with +265.6 ps. The whole design has not been timed since, and the server build was timed only for the changed units, not as a whole design.
+The edge build timed whole on this tree (`make synth BUILD=edge`, `make sta BUILD=edge`; 21 minutes and 3.3 GB for synthesis and timing together) fails on 179 endpoints, with a total negative slack of -11,183.7 ps and a worst hold slack of +73.8 ps. The chain from port B's stuck-request output is gone now that the bank hints between the feeder's ports are registered. Every failing path starts in the feeder, and the worst ones start at the line address of one feeder port's scratchpad request, which the port drives from its voted window state, the swap decision and the corrected address of the chosen slot, about 700 ps after the clock. The scratchpad folds that address into its bank, and the bank arbiter's ready for the other requesters follows from it. A feeder port's operand ready follows its scratchpad ready, so the paths continue into the other port's operand generator. The worst paths end in operand generator A (-206.5 ps), the accumulator's output stage (-31.3 ps) and the read engine's join FIFO (-31.3 ps).
+
+Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed only for the changed units, not as a whole design.
 
 ### Formal proofs
 
