@@ -60,24 +60,6 @@ Targets not met or not measured
        ps) and since then only unit by unit for post (+198.8 ps), the
        accumulator lane (+227.2 ps), the write engine (+227.7 ps) and the ras
        context (+333.5 ps).
-   * - 99 % of single-bit upsets detected or corrected
-     - Measured only in part, after three attempts. The third server campaign
-       (``dv/fault/campaign.sh -b server -n 2000 -j 4``, seed 2026), on this
-       tree's RTL before the timing fixes, was stopped after 436 of its 2,000
-       upsets (0 to 111, 500 to 605, 1,000 to 1,108 and 1,500 to 1,608),
-       because its four simulations ran at 1.4 to 7.3 upsets a minute in all
-       on a loaded machine. 381 had no effect, 47 were corrected and 8
-       detected (seven by tile-buffer parity at writeback, one by a second
-       checksum mismatch after its retry), with no wrong result and no hang.
-       So 100.00 % of the 55 upsets with an effect were detected or
-       corrected, which is 12.61 % of all upsets. At the best pace seen the
-       whole campaign needs four to five hours. The second campaign, on an
-       older accumulator, stopped after 1,681 upsets with 100.00 % of 237,
-       and the first reached 98.92 % with two hangs in the lane stash
-       pointers, since protected. 30 upsets fired the array cell's bubble
-       assertions after a product or negate bit was flipped in an idle
-       cycle, all without a wrong result. You can summarize a stopped or
-       running campaign with ``dv/fault/campaign.sh -S`` on its folder.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.859 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
@@ -120,6 +102,11 @@ Weaknesses found by review, probes and unit tests
        top_preload_upset_retry with ``pre_row_r`` (seed 99 small, seed 136
        edge) ran with 2 and 5 upsets into a changing counter, each retried,
        with no assertion failure.
+   * - Preload row counter upsets on the server build
+     - The three top_preload_upset_retry rows of
+       ``dv/tests/fault_server.list`` pass, but each lands only 1 of its 16
+       upsets in a register whose value is changing, so each row rests on a
+       single effective upset.
    * - Timing of the voted accumulator registers
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
@@ -269,13 +256,6 @@ Features and sign-off steps not yet built
   16 write tracker entries the cap becomes zero and no operand read or D
   write is issued. No build uses such values, and nothing checks for them
   at elaboration.
-- The server upset campaign (``make campaign``) has not run to its end (see
-  Targets). The first 14 rows of ``dv/tests/fault_server.list`` (upset
-  retries, stash upsets) pass on the server build on this tree's RTL.
-  top_preload_upset_retry (seeds 109 to 111), top_mxfp4_tag_upset,
-  top_hazard_upset_retry and top_row_upset_waiting have not run there. They
-  run in ``make long`` and not in CI, because the server fault-injection
-  testbench takes 22 to 45 minutes to build.
 - Of the 30 tests of ``dv/tests/server_long.list``, 20 ran on the server build on this tree's RTL
   (before the timing fixes) and passed. top_int8_multi_super and
   top_scrub_idle_line were stopped without a verdict (below 100,000 and

@@ -108,7 +108,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
-| Upset campaign, server build | On this tree's RTL stopped after 436 of 2,000 upsets (0 to 111, 500 to 605, 1,000 to 1,108 and 1,500 to 1,608) in INT8 and INT4 jobs: 381 without effect, 47 corrected, 8 detected, no wrong result and no hang, so 100.00 % of the 55 upsets with an effect were detected or corrected (12.61 % of all upsets), target 99 %. An earlier campaign on an older accumulator stopped after 1,681 upsets with 100.00 % of 237. | `make campaign` with `-j 4` (stopped) |
+| Upset campaign, server build | 2,000 upsets in INT8 and INT4 jobs (seed 2026), run to the end: 1,740 without effect, 232 corrected, 28 detected, no wrong result and no hang, so 100.00 % of the 260 upsets with an effect were detected or corrected (13.00 % of all upsets), target 99 %. 662 upsets fell in the array, 968 in the accumulator and 334 in the feeder. 153 upsets of a product or negate bit in an idle cycle fired the array cell's bubble assertions, 150 of them without effect and 3 corrected. Four simulations took 25 minutes at about 370 cycles a second each. | `make campaign CAMPAIGN_JOBS=4`, built with `ABX_OPT_FAST=-O2` |
 | Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 63.9 / 64.0 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
 | Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the testbench's A, B and scale ports answering without and with the scratchpad's bank conflicts | `dv/unit/feed/run.sh` |
 | Array busy cycles over the span of a 512 x 512 x 1024 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | INT8 100 %, INT4 99.2 % (4,064 of 4,096 products a cycle), MXFP4 99.6 % (4,080 of 4,096); 97.9 % over the whole run from the first load | `dv/unit/seq/run.sh` (perf_gemm) |
@@ -120,7 +120,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (969 of 975 points), branches 98.6 % (1,839 of 1,866), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the six-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the 21 rows of `dv/tests/server_perf.list`, 20 of the 29 tests of the server long list and the first 14 rows of `dv/tests/fault_server.list` pass, none fails; the server list ran whole on an older tree (45 of 46, the 46th fixed since). | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the 21 rows of `dv/tests/server_perf.list`, 20 of the 29 tests of the server long list and all 21 rows of `dv/tests/fault_server.list` pass, none fails; the server list ran whole on an older tree (45 of 46, the 46th fixed since). | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, no DRC violation, every one of 16,449 nets routed, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC); 123 minutes and 5.2 GB with two cores on a shared machine. csr (15,949 cells) was stopped in detailed routing; the other ten units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS=seq`, `make pnr-check PNR_UNITS=seq` |
 | Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,520 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 13 minutes 32 s together, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
