@@ -260,18 +260,16 @@ Features and sign-off steps not yet built
   violations left at 80 % of the second pass; global routing had no overflow
   and an estimated worst setup slack of +258.6 ps at WC. ras and cmpl have
   not been run. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
-  array, integer formats, one post lane, four banks) the flow's synthesis
-  step gives array 25,842 cells, post 33,619, ring 39,339, acc 46,915, spad
-  62,490 and wdma 71,282 (feed 73,077 and rdma about 83,000 at nearby
-  settings), and none of them has been laid out. Smaller sizes need
-  parameters that the package lacks: the line width follows the port, which
-  cannot go below 256 bits, the array needs at least 2 x 8, and the sizes
-  of rdma, wdma and spad are fixed in their own unit packages.
-- The read and write engines cast their per-queue caps (32 and 16) to
-  counters sized from ``AXI_MAX_RD`` and ``AXI_MAX_WR``. Below 32 read and
-  16 write tracker entries the cap becomes zero and no operand read or D
-  write is issued. No build uses such values, and nothing checks for them
-  at elaboration.
+  array, integer formats, one post lane, four banks, and the smaller read
+  engine, write engine and feeder buffers of that build) the flow's synthesis
+  step gives array 25,842 cells, post 33,619, ring 39,339, acc 48,672, rdma
+  50,921, wdma 56,479, feed 60,398 and spad 62,490, and none of them has been
+  laid out. What is left of acc, rdma, wdma, feed and spad grows with the
+  line width and the array, not with a queue or buffer depth: the
+  realignment and strobe shifters, the feeder's transpose buffers, the
+  scratchpad's nine decoders and its crossbar, and the accumulator lanes. The
+  line width follows the port, which cannot go below 256 bits, and the array
+  needs at least 2 x 8, so these five units stay above 40,000 cells.
 - The server upset campaign (``make campaign``) has not run to its end (see
   Targets). The first 14 rows of ``dv/tests/fault_server.list`` (upset
   retries, stash upsets) pass on the server build on this tree's RTL.

@@ -43,7 +43,7 @@ package abx_feed_pkg;
 
   // Responses held per scratchpad port, enough to cover the read latency
   // and a chunk switch
-  localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned RSP_DEPTH = FEED_RSP_DEPTH;
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
 
   // B row sum pipeline, a decode stage and one stage per adder level

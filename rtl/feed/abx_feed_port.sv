@@ -51,6 +51,10 @@ module abx_feed_port
   localparam int unsigned FIFO_DEPTH = RSP_DEPTH - 1;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
+  if (FIFO_DEPTH < 2) begin : g_check_depth
+    $error("abx_feed_port: FEED_RSP_DEPTH must be at least 3");
+  end
+
   // Request window, pipe valids, credits and the head's valid,
   // triplicated against upsets. A request shown and not taken stays shown.
   typedef struct packed {

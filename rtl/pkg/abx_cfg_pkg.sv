@@ -149,7 +149,25 @@ package abx_cfg_pkg;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_ADDR_W = 64;
   localparam int unsigned AXI_MAX_RD = 64;
-  localparam int unsigned AXI_MAX_WR = 32;
   localparam int unsigned CSR_ADDR_W = 16;
+
+  // Trackers and buffers of the read engine, write engine and feeder. The
+  // reduced layout build shrinks them, because at a 256-bit line their flops
+  // make up most of those units.
+`ifdef ABX_BUILD_PNR_MIN
+  localparam int unsigned AXI_MAX_WR = 16;
+  localparam int unsigned RD_LOAD_SLOTS = 4;
+  localparam int unsigned RD_LINE_FIFO_DEPTH = 2;
+  localparam int unsigned WR_DBURST_DEPTH = 4;
+  localparam int unsigned WR_PREFETCH_DEPTH = 2;
+  localparam int unsigned FEED_RSP_DEPTH = 4;
+`else
+  localparam int unsigned AXI_MAX_WR = 32;
+  localparam int unsigned RD_LOAD_SLOTS = 16;
+  localparam int unsigned RD_LINE_FIFO_DEPTH = 8;
+  localparam int unsigned WR_DBURST_DEPTH = 16;
+  localparam int unsigned WR_PREFETCH_DEPTH = 4;
+  localparam int unsigned FEED_RSP_DEPTH = 8;
+`endif
 
 endpackage

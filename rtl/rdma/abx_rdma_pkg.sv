@@ -23,18 +23,18 @@ package abx_rdma_pkg;
   localparam int unsigned ENTRY_CNT_W = ENTRY_W + 1;
   localparam int unsigned RD_OPERAND_LIMIT = RD_ENTRIES - RD_RING_RESERVED;
   // One queue's operand reads hold at most half the tracker, so the reads of a
-  // killed queue that are still outstanding leave 24 entries to the others.
-  localparam int unsigned RD_QUEUE_CAP = 32;
+  // killed queue that are still outstanding leave operand entries to the others.
+  localparam int unsigned RD_QUEUE_CAP = RD_ENTRIES / 2;
   localparam int unsigned NUM_IDS = 2 * NUM_QUEUES;
   localparam int unsigned ID_SEL_W = $clog2(NUM_IDS);
 
   // Load slots
-  localparam int unsigned RD_SLOTS = 16;
+  localparam int unsigned RD_SLOTS = RD_LOAD_SLOTS;
   localparam int unsigned SLOT_W = $clog2(RD_SLOTS);
   localparam int unsigned PEND_W = $clog2(RD_ENTRIES * (PAGE_LINES + 1) + 1);
 
   // Line buffers in front of the scratchpad
-  localparam int unsigned LINE_FIFO_DEPTH = 8;
+  localparam int unsigned LINE_FIFO_DEPTH = RD_LINE_FIFO_DEPTH;
   localparam int unsigned LINE_CNT_W = $clog2(2 * LINE_FIFO_DEPTH + 1);
 
   // READ_ERROR detail of each operand kind

@@ -31,6 +31,10 @@ module abx_rdma_resp
   localparam int unsigned CREDIT_W = $clog2(LINE_FIFO_DEPTH + 1);
   localparam int unsigned FIFO_COUNT_W = $clog2(LINE_FIFO_DEPTH + 1);
 
+  if (LINE_FIFO_DEPTH < 2) begin : g_check_depth
+    $error("abx_rdma_resp: RD_LINE_FIFO_DEPTH must be at least 2");
+  end
+
   typedef logic [LINE_BYTES-1:0] byte_mask_t;
 
   // Rotate right by whole bytes, so byte off lands on byte 0

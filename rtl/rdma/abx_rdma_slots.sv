@@ -31,6 +31,10 @@ module abx_rdma_slots
   localparam int unsigned SLOT_CNT_W = SLOT_W + 1;
   localparam int unsigned QUEUE_IDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
+  if (RD_SLOTS < 2) begin : g_check_slots
+    $error("abx_rdma_slots: RD_LOAD_SLOTS must be at least 2");
+  end
+
   // Slot state
   logic                                      open_r;
   logic    [   RD_SLOTS-1:0]                 busy_r;

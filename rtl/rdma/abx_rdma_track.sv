@@ -44,6 +44,16 @@ module abx_rdma_track
     output logic         [   AXI_ID_W-1:0]             o_stray_id
 );
 
+  // Size checks
+  if (RD_ENTRIES <= RD_RING_RESERVED) begin : g_check_entries
+    $error("abx_rdma_track: AXI_MAX_RD must exceed the %0d entries kept for ring reads",
+           RD_RING_RESERVED);
+  end
+  if (RD_QUEUE_CAP == 0 || RD_QUEUE_CAP > RD_OPERAND_LIMIT) begin : g_check_cap
+    $error("abx_rdma_track: the per-queue cap %0d must lie between 1 and the operand limit %0d",
+           RD_QUEUE_CAP, RD_OPERAND_LIMIT);
+  end
+
   // Entry flags
   logic [ RD_ENTRIES-1:0]                  valid_r;
   logic [ RD_ENTRIES-1:0]                  dead_r;

@@ -33,7 +33,8 @@ package abx_wdma_pkg;
   localparam int unsigned WENTRY_W = $clog2(WR_ENTRIES);
   localparam int unsigned WCNT_W = WENTRY_W + 1;
   localparam int unsigned WR_D_LIMIT = WR_ENTRIES - WR_CMPL_RESERVED;
-  localparam int unsigned WR_QUEUE_CAP = 16;
+  // One queue's D bursts hold at most half the tracker
+  localparam int unsigned WR_QUEUE_CAP = WR_ENTRIES / 2;
   localparam int unsigned NUM_IDS = 2 * NUM_QUEUES;
   localparam int unsigned ID_SEL_W = $clog2(NUM_IDS);
 
@@ -42,7 +43,8 @@ package abx_wdma_pkg;
   localparam int unsigned WBUF_BEATS = 2 * PAGE_LINES;
   localparam int unsigned WBUF_W = $clog2(WBUF_BEATS);
   localparam int unsigned WBUF_CNT_W = WBUF_W + 1;
-  localparam int unsigned DBURST_DEPTH = 16;
+  localparam int unsigned DBURST_DEPTH = WR_DBURST_DEPTH;
+  localparam int unsigned PREFETCH_DEPTH = WR_PREFETCH_DEPTH;
   localparam int unsigned WQ_DEPTH = 8;
   localparam int unsigned CW_MAX_BEATS = 64 / LINE_BYTES + 1;
   localparam int unsigned CW_BEATS_W = $clog2(CW_MAX_BEATS + 1);

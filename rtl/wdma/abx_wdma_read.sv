@@ -40,6 +40,12 @@ module abx_wdma_read
   localparam int unsigned FILL_W = WBUF_CNT_W;
   localparam int unsigned SPLIT_W = (PAGE_LINE_W + 1 > ROW_BEATS_W) ? PAGE_LINE_W + 1 : ROW_BEATS_W;
 
+  // A row split at a page end opens two bursts, and a row is taken only while
+  // both fit beside the bursts already queued
+  if (DBURST_DEPTH < 3) begin : g_check_depth
+    $error("abx_wdma_read: WR_DBURST_DEPTH must be at least 3");
+  end
+
   typedef logic [STRB_W-1:0] byte_mask_t;
 
   // Rotate left by whole bytes, so byte 0 lands on byte off

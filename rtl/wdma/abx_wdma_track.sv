@@ -55,6 +55,16 @@ module abx_wdma_track
   localparam int unsigned CTX_CNT_W = PEND_CNT_W;
   localparam int unsigned RB_CNT_W = 4;
 
+  // Size checks
+  if (WR_ENTRIES <= WR_CMPL_RESERVED) begin : g_check_entries
+    $error("abx_wdma_track: AXI_MAX_WR must exceed the %0d entries kept for completions",
+           WR_CMPL_RESERVED);
+  end
+  if (WR_QUEUE_CAP == 0 || WR_QUEUE_CAP > WR_D_LIMIT) begin : g_check_cap
+    $error("abx_wdma_track: the per-queue cap %0d must lie between 1 and the D limit %0d",
+           WR_QUEUE_CAP, WR_D_LIMIT);
+  end
+
   // Entry flags
   logic     [       WR_ENTRIES-1:0]                 valid_r;
   logic     [       WR_ENTRIES-1:0]                 cw_r;

@@ -24,8 +24,11 @@ module abx_wdma_wsend
     output logic                      o_w_last
 );
 
-  localparam int unsigned PREFETCH_DEPTH = 4;
   localparam int unsigned PF_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+
+  if (PREFETCH_DEPTH < 2) begin : g_check_depth
+    $error("abx_wdma_wsend: WR_PREFETCH_DEPTH must be at least 2");
+  end
 
   typedef struct packed {
     wr_beat_t beat;
