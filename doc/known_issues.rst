@@ -279,13 +279,3 @@ Features and sign-off steps not yet built
   top_hazard_upset_retry and top_row_upset_waiting have not run there. They
   run in ``make long`` and not in CI, because the server fault-injection
   testbench takes 22 to 45 minutes to build.
-- Of the 30 tests of ``dv/tests/server_long.list``, 20 ran on the server build on this tree's RTL
-  (before the timing fixes) and passed. top_int8_multi_super and
-  top_scrub_idle_line were stopped without a verdict (below 100,000 and
-  just over 200,000 cycles, at 80 to 350 cycles a second on a loaded
-  machine). The other eight, top_spad_single_bit, top_spad_double_bit,
-  top_log_stray_flood, top_irq_ack_race, top_mxfp4_super_tile and the three
-  port-limit tests, have not run on this tree. top_port_limits has never had a verdict on the
-  server build: it needs about 2.5 million cycles. The server list as a
-  whole last ran on an older tree (45 of 46 passed, and the failing test's
-  wait has been fixed since).
