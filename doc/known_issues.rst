@@ -147,11 +147,19 @@ Weaknesses found by review, probes and unit tests
        because its last used.idx B response comes before the last response to
        its own dead reads. The test counts the queue as idle at that response.
    * - Server simulation speed
-     - The flat server testbench runs at about 215 cycles a second, because
-       Verilator emits the MAC cell's code once per instance. The hierarchical
+     - The flat server testbench runs at 490 to 650 cycles a second on a
+       machine with a load average of 7 to 16 (``make long``, server long
+       list), because Verilator emits the MAC cell's code once per instance,
+       and top_port_limits takes 2.6 million cycles (81 minutes). The hierarchical
        build (``ABX_HIER=1``) compiles each repeated cell once, but it ran
        top_fp_drain_spacing at 44 cycles a second against 215 for the flat
        build, started side by side, so it stays off by default.
+   * - Port limit test on the server build
+     - top_port_limits checks that no more than 64 reads and 32 writes are
+       outstanding, but on the server build it peaked at 56 reads and 24
+       writes, so it does not reach either limit there. top_port_read_limit
+       and top_port_write_limit hold the port at exactly 64 reads and 32
+       writes, so the limits are reached by those two tests.
    * - Scrubber and unowned double-bit errors
      - A double-bit codeword that no job owns is counted again on every sweep
        until something writes over it. This is the specified behaviour.
@@ -254,13 +262,3 @@ Features and sign-off steps not yet built
   scratchpad's nine decoders and its crossbar, and the accumulator lanes. The
   line width follows the port, which cannot go below 256 bits, and the array
   needs at least 2 x 8, so these five units stay above 40,000 cells.
-- Of the 30 tests of ``dv/tests/server_long.list``, 20 ran on the server build on this tree's RTL
-  (before the timing fixes) and passed. top_int8_multi_super and
-  top_scrub_idle_line were stopped without a verdict (below 100,000 and
-  just over 200,000 cycles, at 80 to 350 cycles a second on a loaded
-  machine). The other eight, top_spad_single_bit, top_spad_double_bit,
-  top_log_stray_flood, top_irq_ack_race, top_mxfp4_super_tile and the three
-  port-limit tests, have not run on this tree. top_port_limits has never had a verdict on the
-  server build: it needs about 2.5 million cycles. The server list as a
-  whole last ran on an older tree (45 of 46 passed, and the failing test's
-  wait has been fixed since).
