@@ -201,7 +201,8 @@ module tb_acc;
     FAULT_PRE_ROW,
     FAULT_PRE_ROW_HELD,
     FAULT_PRE_SHADOW,
-    FAULT_PRE_OUT
+    FAULT_PRE_OUT,
+    FAULT_TAG_QUEUED
   } fault_e;
 
   // One pass as the testbench's sequencer and array see it
@@ -214,6 +215,8 @@ module tb_acc;
     fault_e        fault;
     int            fault_row;
     int            fault_col;
+    int            tag_ahead;
+    int unsigned   tag_cycle;
     bit            expect_bad;
     bit            aborted;
     bit            dropped;
@@ -423,6 +426,11 @@ module tb_acc;
           // An upset pass number on the drain that opens a row's block
           if (p.fault == FAULT_TAG && r == p.fault_row && c == 0 && b == p.blocks - 1) begin
             d.pass_seq = d.pass_seq ^ PASS_SEQ_W'(1 << (p.fault_col % PASS_SEQ_W));
+          end
+          // An upset that turns it into the number of a pass queued behind this one
+          if (p.fault == FAULT_TAG_QUEUED && r == p.fault_row && c == 0 && b == p.blocks - 1) begin
+            d.pass_seq = PASS_SEQ_W'(seq + p.tag_ahead);
+            p.tag_cycle = block_end + DRAIN_DELAY + r;
           end
           // A cell with broken tags leaves its drain out
           if (!(p.fault == FAULT_GAP && r == p.fault_row && c == p.fault_col && b == p.blocks - 1)) begin
@@ -635,6 +643,7 @@ module tb_acc;
     expect_after(p);
     p.expect_bad = p.fault inside {FAULT_DRAIN, FAULT_CHECK, FAULT_ARRAY, FAULT_TILE_PARITY,
                                    FAULT_FOLD, FAULT_GAP, FAULT_NO_CHECK, FAULT_TAG,
+                                   FAULT_TAG_QUEUED,
                                    FAULT_STASH_COL, FAULT_STASH_VALUE, FAULT_PRE_ROW,
                                    FAULT_PRE_ROW_HELD, FAULT_PRE_SHADOW, FAULT_PRE_OUT};
     inflight[int'(p.pass.id)] = p;

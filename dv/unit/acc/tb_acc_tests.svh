@@ -591,6 +591,76 @@ task automatic run_half_gaps(fmt_in_e fmt);
   fault_col_pick = -1;
 endtask
 
+// Upset the pass number on the first drain of a block of one row to the number of a pass that
+// is queued in another slot, ahead passes later. The passes start with every slot free, so
+// each of the ahead passes behind holds a slot when the upset drain arrives. The upset pass
+// must go bad and be retried once, and every other pass must end exact.
+task automatic run_tag_queued(string name, fmt_in_e fmt, int ahead);
+  int      bad_before;
+  int      bad_passes_before;
+  int      pulses_before;
+  int      start;
+  ctx_t    ctx;
+  int      m0;
+  int      n0;
+  bit      last_k;
+  pass_rec passes[$];
+  bad_before = done_bad + outcome_bad + data_bad + beat_bad;
+  bad_passes_before = bad_passes;
+  pulses_before = cksum_pulses;
+  ctx = ctx_t'($urandom_range(0, NUM_CTX - 1));
+  m0 = $urandom_range(0, 100) * SUPER_M;
+  n0 = $urandom_range(0, 100) * SUPER_N;
+  feed_ready_pct = 100;
+
+  // Let every slot go free
+  repeat (64) @(posedge i_clk);
+
+  // Queue the pass to upset and the passes behind it on the next tiles of one row band, as
+  // a job's first K step or as a whole job of one K step that streams
+  last_k = $urandom_range(0, 1) == 1;
+  for (int i = 0; i <= ahead; i++) begin
+    pass_rec p;
+    p = make_pass(ctx, fmt, i, $urandom_range(1, ARRAY_ROWS), $urandom_range(1, ARRAY_COLS),
+                  (i == 0) ? K_STEP : $urandom_range(1, K_STEP), 1'b1, last_k, m0, n0,
+                  last_k && i == ahead, last_k && i == ahead);
+    if (i == 0) begin
+      p.fault = FAULT_TAG_QUEUED;
+      p.tag_ahead = ahead;
+      p.fault_row = $urandom_range(0, int'(p.pass.rows) - 1);
+    end
+    issue(p, 1'b0);
+    if (p.expect_bad) begin
+      fork
+        retry_later(p);
+      join_none
+    end
+    passes.push_back(p);
+  end
+
+  // Check that the pass named by the upset holds a slot when the drain arrives
+  start = cycle;
+  while (!passes[0].accepted && cycle - start < TIMEOUT) @(posedge i_clk);
+  while (cycle < passes[0].tag_cycle && cycle - start < TIMEOUT) @(posedge i_clk);
+  $display("%s: row %0d of pass %0d carries the number of pass %0d at cycle %0d", name,
+           passes[0].fault_row, passes[0].pass.id, passes[ahead].pass.id, passes[0].tag_cycle);
+  if (!passes[ahead].accepted || passes[ahead].done) begin
+    outcome_bad++;
+    $display("ERROR %s: pass %0d held no slot when the upset drain arrived", name,
+             passes[ahead].pass.id);
+  end
+
+  drain_passes(name);
+  repeat (4) @(posedge i_clk);
+  feed_ready_pct = 80;
+  if (bad_passes != bad_passes_before + 1 || cksum_pulses != pulses_before + 1) begin
+    outcome_bad++;
+    $display("ERROR %s: %0d bad passes and %0d mismatch pulses, expected one each", name,
+             bad_passes - bad_passes_before, cksum_pulses - pulses_before);
+  end
+  report(name, done_bad + outcome_bad + data_bad + beat_bad - bad_before);
+endtask
+
 task automatic run_tests();
   fmt_in_e fp_fmts[2] = '{FMT_E4M3, FMT_MXFP4};
 
@@ -740,6 +810,14 @@ task automatic run_tests();
     run_slot_rate($sformatf("int4 passes of K %0d, one K step", k_short), FMT_INT4, 1, k_short);
     run_slot_rate($sformatf("int4 passes of K %0d after a K step", k_short), FMT_INT4, 2, k_short);
     run_slot_rate($sformatf("int8 passes of K %0d after a K step", k_short), FMT_INT8, 2, k_short);
+  end
+
+  // Pass number upsets that name a pass queued in another slot
+  run_tag_queued("pass number upset to the next queued pass, integer", FMT_INT8, 1);
+  run_tag_queued("pass number upset to the pass two ahead, integer", FMT_INT4, 2);
+  if (FP_ENABLE) begin
+    run_tag_queued("pass number upset to the next queued pass, FP", FMT_E4M3, 1);
+    run_tag_queued("pass number upset to the pass two ahead, FP", FMT_MXFP4, 2);
   end
 
   report("scratchpad accesses stay in the partial-sum region", stray_sp);
