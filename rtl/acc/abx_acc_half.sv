@@ -52,6 +52,9 @@ module abx_acc_half
   if (HALF_COLS > MIN_REVISIT) begin : g_check_half
     $error("abx_acc_half: a half row must drain within the revisit distance");
   end
+  if (HALF_COLS < 2) begin : g_check_pair
+    $error("abx_acc_half: a half row needs two columns, so that a block's second drain checks its first");
+  end
 
   // Tile buffer line holding a column of this half
   function automatic logic [LINE_IDX_W-1:0] line_of(logic [HALF_IDX_W-1:0] col);
