@@ -16,19 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - pass number upset on a block's first drain, integer, and pass number
-       upset on the only pass's first drain (``dv/unit/acc/run.sh``, server
-       configuration only, ``make long``)
-     - On the server configuration of ``dv/unit/acc/run.sh`` (seed 1, suite
-       acc_server of ``make long``), one upset of the pass number on a
-       block's first drain marked 7 passes bad instead of 1, streamed wrong
-       beats for one tile and left 6 tile streams unsent at the testbench's
-       time-out, which is a hang. The next test, with the upset on the only
-       pass's first drain, also failed (7 streams left), possibly left over
-       from the first. Both tests pass on the small and edge configurations.
-       The cause has not been found. The run was stopped after about 95
-       minutes with 23 tests passed and these 2 failed, so the tests after
-       them have not run on the server configuration.
    * - coverage (``make coverage``)
      - 2 of the 115 cover points of the test plan are not hit by the
        small-build tests: the avail.idx and used.idx wraps, which only
@@ -175,10 +162,17 @@ Weaknesses found by review, probes and unit tests
    * - Accumulator unit testbench on the server configuration
      - The accumulator testbench's test program builds without C++
        optimization, because gcc takes over an hour to optimize it. Its
-       server configuration built in 1,641 s and ran about 95 minutes on a
-       shared machine, with 23 tests passed and 2 failed (Failing tests),
-       before it was stopped, so it runs in ``make long`` (suite acc_server)
-       and CI runs the small and edge configurations.
+       server configuration built in 338 s and ran 3,002 s, with 101 tests
+       passed and none failed (seed 1), so it runs in ``make long`` (suite
+       acc_server) and CI runs the small and edge configurations.
+   * - Pass number check at a block's first column
+     - A half skips ahead to a later queued pass only when the block's first
+       two drains carry the same pass number, so the drain input now reaches
+       the owner selection in the same cycle. The edge build timed whole
+       passes on those paths. The accumulator lane alone misses by 50.0 ps
+       from its drain port with the constraints' input delay
+       (``syn/report.py``), which was not measured without this check. The
+       server build has not been timed with it.
    * - Unit test scripts
      - Every unit testbench script builds and runs through the shared runner
        ``dv/unit/run_unit.sh``. The accumulator testbench's own code still
