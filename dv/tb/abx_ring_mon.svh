@@ -4,7 +4,24 @@ class abx_ring_mon;
   typedef struct {
     longint unsigned cycle;
     bit [15:0] value;
+    abx_axi_rlog read;
   } sample_t;
+
+  // Latest returned avail.idx read of a queue
+  typedef struct {
+    longint unsigned ar_cycle;
+    longint unsigned last_cycle;
+    bit [15:0] value;
+  } idx_return_t;
+
+  // Earliest entry read of a job that an avail.idx value covered
+  typedef struct {
+    abx_job job;
+    bit found;
+    longint unsigned ar_cycle;
+    longint unsigned last_cycle;
+    idx_return_t avail;
+  } take_t;
 
   typedef struct {
     abx_axi_wlog write;
@@ -25,6 +42,8 @@ class abx_ring_mon;
   sample_t avail_reads[int unsigned][$];
   sample_t used_writes[int unsigned][$];
   flag_write_t flag_writes[int unsigned][$];
+  idx_return_t idx_returns[int unsigned][$];
+  take_t untaken[int unsigned][$];
   bit no_notify[int unsigned];
 
   // Jobs and used rings by 4 KiB page, and writes already sorted to them
@@ -41,6 +60,7 @@ class abx_ring_mon;
   int unsigned checked_used_writes;
   int unsigned checked_entry_reads;
   int unsigned checked_rereads;
+  int unsigned checked_jobs;
 
   function new(abx_axi_mem_log log, abx_axi_mem_stats clock);
     this.log   = log;
@@ -59,6 +79,8 @@ class abx_ring_mon;
     avail_reads[q].delete();
     used_writes[q].delete();
     flag_writes[q].delete();
+    idx_returns[q].delete();
+    untaken[q].delete();
     no_notify[q] = 0;
     log.watch(geom.avail_idx_addr());
     log.watch(geom.used_flags_addr());
@@ -71,7 +93,11 @@ class abx_ring_mon;
   endfunction
 
   function void job_posted(abx_job job, abx_queue_geom geom);
+    take_t take;
+    take.job = job;
+    take.found = 0;
     jobs[geom.queue][job.seq] = job;
+    untaken[geom.queue].push_back(take);
     job_writes[job.uid] = {};
     foreach (job.d_addr[i]) add_pages(job, job.d_addr[i], job.d_len[i]);
     add_pages(job, job.status_addr, job.status_len);
@@ -307,6 +333,71 @@ class abx_ring_mon;
                            ));
   endfunction
 
+  // A read that also covers avail.idx may bring the entries along, but they can only be
+  // used from a later read. So every job needs an entry read issued after an avail.idx
+  // read covering its index had returned all its data, and answered before its command
+  // block read. A read starting at the block is taken as that read, because a descriptor
+  // read of an aligned line can also cover other structures.
+  function void track_take(int unsigned q, abx_axi_rlog read, bit reads_idx);
+    abx_queue_geom geom = geoms[q];
+    bit ok = read.resp == ABX_AXI_OKAY || read.resp == ABX_AXI_EXOKAY;
+
+    // Note entry reads that a returned avail.idx value covers
+    foreach (untaken[q][t]) begin
+      longint unsigned slot = geom.avail_slot_addr(untaken[q][t].job.avail_index);
+      if (!ok || slot < read.first_byte() || slot + 1 > read.last_byte()) continue;
+      for (int i = idx_returns[q].size() - 1; i >= 0; i--) begin
+        idx_return_t avail = idx_returns[q][i];
+        bit [15:0] ahead = avail.value - untaken[q][t].job.avail_index;
+        if (avail.last_cycle >= read.ar_cycle || ahead == 0 || ahead > geom.size) continue;
+        if (!untaken[q][t].found || read.last_r_cycle < untaken[q][t].last_cycle) begin
+          untaken[q][t].found = 1;
+          untaken[q][t].ar_cycle = read.ar_cycle;
+          untaken[q][t].last_cycle = read.last_r_cycle;
+          untaken[q][t].avail = avail;
+        end
+        break;
+      end
+    end
+
+    // Keep the avail.idx value for later reads
+    if (reads_idx && ok) begin
+      for (int i = avail_reads[q].size() - 1; i >= 0; i--) begin
+        if (avail_reads[q][i].read == read) begin
+          idx_return_t avail;
+          avail.ar_cycle = read.ar_cycle;
+          avail.last_cycle = read.last_r_cycle;
+          avail.value = avail_reads[q][i].value;
+          idx_returns[q].push_back(avail);
+          break;
+        end
+      end
+    end
+
+    // Check the oldest waiting job whose command block this read fetches
+    foreach (untaken[q][t]) begin
+      abx_job job = untaken[q][t].job;
+      if (read.ar_cycle < job.post_cycle || read.first_byte() != job.cmd_addr) continue;
+      checked_jobs++;
+      if (!untaken[q][t].found || untaken[q][t].last_cycle >= read.ar_cycle)
+        abx_tb_report::error($sformatf(
+                             "%s command block read at cycle %0d before its entry was read after avail.idx (%s)",
+                             job.describe(),
+                             read.ar_cycle,
+                             untaken[q][t].found ? $sformatf(
+                                 "entry read at %0d answered at %0d after avail.idx %0d read at %0d answered at %0d",
+                                 untaken[q][t].ar_cycle,
+                                 untaken[q][t].last_cycle,
+                                 untaken[q][t].avail.value,
+                                 untaken[q][t].avail.ar_cycle,
+                                 untaken[q][t].avail.last_cycle
+                             ) : "no such entry read"
+                             ));
+      untaken[q].delete(t);
+      break;
+    end
+  endfunction
+
   // Process log records that arrived since the last call
   function void update();
     while (write_cursor < log.writes.size() &&
@@ -325,6 +416,7 @@ class abx_ring_mon;
           sample_t sample;
           sample.cycle = seen.cycle;
           sample.value = seen.value;
+          sample.read  = seen.read;
           avail_reads[q].push_back(sample);
         end
         if (seen.is_write && seen.addr == geom.used_idx_addr()) begin
@@ -356,6 +448,7 @@ class abx_ring_mon;
         if (read.ar_cycle >= since[q] && !reads_idx && read.first_byte() <= ring_high &&
             read.last_byte() >= ring_low)
           check_entry_read(q, read);
+        if (read.ar_cycle >= since[q] && read.id == q) track_take(q, read, reads_idx);
       end
     end
   endfunction
@@ -433,9 +526,10 @@ class abx_ring_mon;
 
   function string summary();
     return $sformatf(
-        "ring monitor: %0d used.idx writes, %0d entry reads, %0d re-reads, %0d writes checked",
+        "ring monitor: %0d used.idx writes, %0d entry reads, %0d jobs taken, %0d re-reads, %0d writes checked",
         checked_used_writes,
         checked_entry_reads,
+        checked_jobs,
         checked_rereads,
         write_cursor
     );

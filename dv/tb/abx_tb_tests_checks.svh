@@ -7,6 +7,7 @@ localparam int unsigned ENGINE_CORRUPT_D = 8;
 localparam int unsigned ENGINE_STRAY = 16;
 localparam int unsigned ENGINE_JOIN_D = 32;
 localparam int unsigned ENGINE_GAP_D = 64;
+localparam int unsigned ENGINE_STALE_ENTRY = 128;
 
 bit [15:0] engine_consumed[int unsigned];
 
@@ -28,6 +29,21 @@ task automatic engine_read16(int unsigned q, longint unsigned addr, output bit [
   int unsigned offset = int'(addr % (DATA_W / 8));
   engine_wait('{tag});
   value = {u_mgr.captured[tag][offset+1], u_mgr.captured[tag][offset]};
+endtask
+
+// Read avail.idx alone, or with the whole ring in the same burst
+task automatic engine_read_avail(abx_queue_geom geom, bit with_ring, output bit [15:0] avail,
+                                 output int tag);
+  longint unsigned addr = geom.avail_idx_addr();
+  int unsigned offset = int'(addr % (DATA_W / 8));
+  tag = -1;
+  if (!with_ring) begin
+    engine_read16(geom.queue, addr, avail);
+    return;
+  end
+  tag = u_mgr.read_raw(geom.queue, geom.queue, addr, 2 + 2 * geom.size);
+  engine_wait('{tag});
+  avail = {u_mgr.captured[tag][offset+1], u_mgr.captured[tag][offset]};
 endtask
 
 function automatic int engine_write_le(int unsigned q, longint unsigned addr, bit [63:0] value,
@@ -58,6 +74,7 @@ task automatic engine_run(abx_ring_drv ring, int unsigned mode);
   int unsigned q = geom.queue;
   bit [15:0] consumed = engine_consumed.exists(q) ? engine_consumed[q] : 16'h0;
   bit [15:0] avail;
+  int ring_tag;
   int tags[$];
 
   if (mode & ENGINE_ENTRY_FIRST) begin
@@ -67,13 +84,13 @@ task automatic engine_run(abx_ring_drv ring, int unsigned mode);
   tags.push_back(engine_write_le(q, geom.used_flags_addr(), 1, 2));
 
   forever begin
-    engine_read16(q, geom.avail_idx_addr(), avail);
+    engine_read_avail(geom, (mode & ENGINE_STALE_ENTRY) != 0, avail, ring_tag);
     if (avail == consumed) begin
       engine_wait(tags);
       tags.delete();
       engine_wait('{engine_write_le(q, geom.used_flags_addr(), 0, 2)});
       if (mode & ENGINE_NO_REREAD) break;
-      engine_read16(q, geom.avail_idx_addr(), avail);
+      engine_read_avail(geom, (mode & ENGINE_STALE_ENTRY) != 0, avail, ring_tag);
       if (avail == consumed) break;
       tags.push_back(engine_write_le(q, geom.used_flags_addr(), 1, 2));
     end
@@ -83,12 +100,21 @@ task automatic engine_run(abx_ring_drv ring, int unsigned mode);
       abx_job job;
       int d_tags[$];
       int c_tags[$];
-      engine_read16(q, geom.avail_slot_addr(index), head);
+
+      // Take the entry from its own read, or from the avail.idx burst
+      if (mode & ENGINE_STALE_ENTRY) begin
+        longint unsigned base = geom.avail_idx_addr() & ~longint'(DATA_W / 8 - 1);
+        int unsigned offset = int'(geom.avail_slot_addr(index) - base);
+        head = {u_mgr.captured[ring_tag][offset+1], u_mgr.captured[ring_tag][offset]};
+      end else begin
+        engine_read16(q, geom.avail_slot_addr(index), head);
+      end
       foreach (ring.pending[i]) if (ring.pending[i].avail_index == index) job = ring.pending[i];
       if (job == null || job.head != head) begin
         abx_tb_report::error($sformatf("engine found head %0d at index %0d", head, index));
         continue;
       end
+      engine_wait('{u_mgr.read_raw(q, q, job.cmd_addr, 64)});
 
       // D rows first, then status and used element once D is answered. ENGINE_JOIN_D
       // writes rows that follow each other in memory as one range, and ENGINE_GAP_D
@@ -149,6 +175,7 @@ task automatic test_tb_ring_checks();
       "before B of write",
       "not covered by avail.idx",
       "idled without reading avail.idx",
+      "before its entry was read after avail.idx",
       "D byte ",
       $sformatf("stray write id %0d addr", NUM_QUEUES + 3),
       "outside every expected write",
@@ -179,8 +206,9 @@ task automatic test_tb_ring_checks();
   engine_run(rings[0], ENGINE_JOIN_D);
   rings[0].drain(50_000);
   monitor.update();
-  abx_tb_report::check(abx_tb_report::errors == 0 && scoreboard.checked == 4,
-                       "checks fail a correct engine");
+  abx_tb_report::check(
+      abx_tb_report::errors == 0 && scoreboard.checked == 4 && monitor.checked_jobs == 4,
+      "checks fail a correct engine");
   $display("[%0t] correct engine: %0d jobs checked, %0d bytes compared, %s", $time,
            scoreboard.checked, scoreboard.bytes_compared, monitor.summary());
 
@@ -199,7 +227,7 @@ task automatic test_tb_ring_checks();
   rings[0].build(job);
   rings[0].post(job);
   fork
-    engine_run(rings[1], ENGINE_EARLY_USED_IDX);
+    engine_run(rings[1], ENGINE_EARLY_USED_IDX | ENGINE_STALE_ENTRY);
     engine_run(rings[2], ENGINE_ENTRY_FIRST);
     engine_run(rings[3], ENGINE_NO_REREAD | ENGINE_GAP_D);
     engine_run(rings[0], ENGINE_CORRUPT_D | ENGINE_STRAY);
