@@ -147,6 +147,15 @@ Weaknesses found by review, probes and unit tests
        writes, so it does not reach either limit there. top_port_read_limit
        and top_port_write_limit hold the port at exactly 64 reads and 32
        writes, so the limits are reached by those two tests.
+   * - Ring monitor reads after a block reset
+     - The ring monitor takes reads in issue order and waits for each to
+       finish, and a read dropped by a block reset never finishes, so after a
+       block reset with reads outstanding it checks no later read (neither
+       the entry order nor the avail.idx re-reads). Its check that each job's
+       ring entry comes from a read issued after a covering avail.idx read
+       counts only jobs whose command block is read from its own address, and
+       it has run on the small, edge and wide builds, not yet on the server
+       build.
    * - Scrubber and unowned double-bit errors
      - A double-bit codeword that no job owns is counted again on every sweep
        until something writes over it. This is the specified behaviour.
