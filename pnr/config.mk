@@ -44,6 +44,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# Give a unit whose pins do not fit on the edge of a die at 40 % utilization
+# a larger die. ras has 4,021 port bits, which need a perimeter of 386 um.
+ABX_PIN_BOUND := ras
+export CORE_UTILIZATION ?= $(if $(filter $(UNIT),$(ABX_PIN_BOUND)),25,40)
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
