@@ -60,13 +60,12 @@ Targets not met or not measured
        row blocks and between descriptors.
    * - CI within half an hour on eight cores
      - Missed after two attempts. The best run on eight cores is the CI run
-       of the previous landing, 2,466 s against the 1,800 s aimed at. On
-       this tree ``.ci/run`` on six cores (``taskset -c 2-7``, on a clean
-       clone with an empty HOME, while a two-core run held the other two cores
-       for its first 21 minutes) took
-       2,169 s (9,391 s of CPU), and the test target alone took 2,154 s,
-       with the accumulator unit testbench last. Within 100 minutes on two
-       cores is met (README).
+       of an earlier landing, 2,466 s against the 1,800 s aimed at. On this
+       tree ``.ci/run`` on six cores (``taskset -c 2-7``, on a clean clone with
+       an empty HOME, while a layout held the other two cores) took 2,262 s
+       (9,013 s of CPU) with 1,935 passed and 0 failed, and the test target
+       alone took 2,247 s, with the edge suite last. Within 100 minutes on
+       two cores is met (README).
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------
