@@ -248,11 +248,10 @@ Features and sign-off steps not yet built
   the bounds rest on a check to depth 16 from reset (the ``bmc`` task of
   ``formal/abx_fv_walk.sby``, outside CI) and on the random Verilator run of
   ``make formal``.
-- Layout (``make pnr``): seq, csr and ras have been laid out, and each
-  meets every criterion. cmpl (27,487 cells at the layout build's sizes) was
-  stopped at the start of detailed routing, with no global routing overflow
-  and an estimated worst setup slack of +225.8 ps at WC, and array has not
-  been run. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
+- Layout (``make pnr``): seq, csr, ras and cmpl have been laid out at the
+  layout build's sizes, and each meets every criterion. array, post, ring,
+  acc, rdma, wdma, feed and spad have not been laid out. At the reduced
+  layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
   array, integer formats, one post lane, four banks, and the smaller read
   engine, write engine and feeder buffers of that build) the flow's synthesis
   step gives array 25,842 cells, post 33,619, ring 39,339, acc 48,672, rdma
