@@ -9,6 +9,7 @@ rtl/lib/abx_ram_1r1w.sv
 rtl/lib/abx_fifo.sv
 rtl/lib/abx_fifo_ram.sv
 rtl/lib/abx_reg_slice.sv
+rtl/lib/abx_req_buf.sv
 rtl/lib/abx_pipe.sv
 rtl/lib/abx_secded_enc.sv
 rtl/lib/abx_secded_dec.sv

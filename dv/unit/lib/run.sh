@@ -16,4 +16,5 @@ exec dv/unit/run_unit.sh -u lib -b none -w -Wall \
   $tb/secded_harness.sv $tb/tb_secded.sv \
   -- tb_ram $rtl/abx_ram_sp.sv $rtl/abx_ram_1r1w.sv $rtl/abx_fifo.sv $rtl/abx_fifo_ram.sv \
   $tb/ram_harness.sv $tb/ram_bank.sv $tb/tb_ram.sv \
-  -- tb_pipe $rtl/abx_pipe.sv $tb/pipe_harness.sv $tb/tb_pipe.sv
+  -- tb_pipe $rtl/abx_pipe.sv $tb/pipe_harness.sv $tb/tb_pipe.sv \
+  -- tb_req_buf $rtl/abx_vote.sv $rtl/abx_req_buf.sv $tb/req_buf_harness.sv $tb/tb_req_buf.sv
