@@ -249,14 +249,13 @@ Features and sign-off steps not yet built
   ``formal/abx_fv_walk.sby``, outside CI) and on the random Verilator run of
   ``make formal``.
 - Layout (``make pnr``): seq, csr, ras and cmpl have been laid out at the
-  layout build's sizes, and each meets every criterion. array, post, ring,
-  acc, rdma, wdma, feed and spad have not been laid out. At the reduced
-  layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
+  layout build's sizes, and array at the reduced layout sizes, and each meets
+  every criterion. post, ring, acc, rdma, wdma, feed and spad have not been
+  laid out. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
   array, integer formats, one post lane, four banks, and the smaller read
   engine, write engine and feeder buffers of that build) the flow's synthesis
-  step gives array 25,842 cells, post 33,619, ring 39,339, acc 48,672, rdma
-  50,921, wdma 56,479, feed 60,398 and spad 62,490, and none of them has been
-  laid out. What is left of acc, rdma, wdma, feed and spad grows with the
+  step gives post 33,619 cells, ring 39,339, acc 48,672, rdma 50,921, wdma
+  56,479, feed 60,398 and spad 62,490, and none of them has been laid out. What is left of acc, rdma, wdma, feed and spad grows with the
   line width and the array, not with a queue or buffer depth: the
   realignment and strobe shifters, the feeder's transpose buffers, the
   scratchpad's nine decoders and its crossbar, and the accumulator lanes. The
