@@ -18,8 +18,10 @@ Failing tests
      - Reason
    * - coverage (``make coverage``)
      - 2 of the 115 cover points of the test plan are not hit by the
-       small-build tests: the avail.idx and used.idx wraps, which only
-       ``make long`` reaches. Lines and branches are above 90 % in every unit
+       small-build tests: the avail.idx and used.idx wraps
+       (cp_avail_idx_wrap, cp_used_idx_wrap), which only ``make long``
+       reaches. ``.ci/run`` waives these two by name, and any other missed
+       cover point fails the run. Lines and branches are above 90 % in every unit
        (``make coverage``, run on the tree of the last CI rehearsal).
 
 Targets not met or not measured

@@ -95,7 +95,7 @@ The server list on the server build (suite top_server, `dv/tests/server.list`) m
 | `make sta BUILD=server\|edge` | timing of an existing netlist at the slow corner with OpenSTA: each repeated module is timed alone and leaves a timing model, each unit is timed whole with those models and with buffers at its ports, and the whole design is timed flat from the buffered units, with the port delays of the constraints only at the ports of `abx_top`; `syn/report.py` judges each unit on its register-to-register slack and the whole design on its worst slack | no |
 | `make model` | the two Murphi models of the ring protocol (Debian package rumur) | no |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, ccache (CI installs it), Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. `dv/run_tests.sh` runs each test with its output buffered by line (`stdbuf -oL`), so a test stopped at its time limit keeps its progress lines. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target while cover points are missed; missed cover points are then its only failure that does not fail the run. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default, because it ran the server testbench about five times slower than the flat build.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc, ccache (CI installs it), Python 3 with venv (the suites install NumPy and ml-dtypes from PyPI themselves), OpenROAD-flow-scripts for the ASAP7 platform, and rumur for `make model`. `dv/run_tests.sh` runs each test with its output buffered by line (`stdbuf -oL`), so a test stopped at its time limit keeps its progress lines. Tests that fail for a known reason are named in `dv/tests/known_failures.list` and do not fail a run. The list also names the coverage target, because the two wrap cover points (cp_avail_idx_wrap, cp_used_idx_wrap) are reached only in `make long`. `.ci/run` lets `make coverage` fail on those two alone and fails the run on any other missed cover point or coverage failure. With `ABX_HIER=1`, `dv/run_tests.sh` builds the MAC cell, the check cell and the accumulator and post lanes as Verilator hierarchical blocks (`dv/tb/abx_tb.vlt`), so each is compiled once. It is off by default, because it ran the server testbench about five times slower than the flat build.
 
 ## Measured results
 
