@@ -158,13 +158,14 @@ byte address.
      - 2
      - Always OKAY
 
-The port handles one write and one read at a time, and the write and read
-sides are independent. AW and W may arrive in either order. A write takes
-effect in the cycle of the later of its AW and W handshakes. A read returns the
-register contents from before any write that takes effect in the cycle of its
-AR handshake. A write whose WSTRB is not 4'b1111 changes nothing and is answered
-with SLVERR. Offsets that name no register, and pages of queues at or above
-NUM_QUEUES, read as zero and ignore writes with OKAY.
+The port handles one write and one read at a time, and the write and read sides
+are independent. AW and W may arrive in either order. A write takes effect in
+the cycle of the later of its AW and W handshakes. A read returns the register
+contents from before any write that takes effect in the cycle of its AR
+handshake. An IRQ_ACK write shows in IRQ_STATUS from the second cycle after it
+takes effect. A write whose WSTRB is not 4'b1111 changes nothing and is
+answered with SLVERR. Offsets that name no register, and pages of queues at or
+above NUM_QUEUES, read as zero and ignore writes with OKAY.
 
 Memory port
 ~~~~~~~~~~~
@@ -305,14 +306,15 @@ Every burst is INCR with the full beat size, starts at a BEAT-aligned address
 and never crosses a 4 KiB boundary, so AxLEN is at most 63 in the server build
 and 127 in the edge build. AxUSER carries the number of the queue the
 transaction serves, so that an IOMMU can translate per guest. The block reads
-whole beats. A read covers only beats that hold at least one byte the block
-needs, but it can return and discard the other bytes of those beats. Writes set
-strobes on exactly the bytes of D rows, status blocks and ring fields that this
-document says are written, and on no other byte. How D bytes are grouped into
-bursts is free, and one burst can carry several rows that follow each other in
-memory. W beats follow the order of
-their AW addresses, and the first W beat of a burst may be presented before,
-with or after its AW. o_m_axi_rready and o_m_axi_bready may be low at any time.
+whole beats. Ring, chain and command-block reads fetch whole 64-byte aligned
+blocks. Every other read covers only beats that hold at least one byte the
+block needs, but it can return and discard the other bytes of those beats.
+Writes set strobes on exactly the bytes of D rows, status blocks and ring
+fields that this document says are written, and on no other byte. How D bytes
+are grouped into bursts is free, and one burst can carry several rows that
+follow each other in memory. W beats follow the order of their AW addresses,
+and the first W beat of a burst may be presented before, with or after its AW.
+o_m_axi_rready and o_m_axi_bready may be low at any time.
 
 At most 64 reads (from the AR handshake to the handshake of the beat with
 RLAST) and 32 writes (from the AW handshake to the B handshake) are outstanding.
@@ -599,10 +601,12 @@ The ring registers (DESC, AVAIL, USED and SIZE) can be written only while the
 queue is disabled, inactive, not resetting and not in needs-reset. CTRL.ENABLE
 reads the same value as STATUS.ENABLED. STATUS.ACTIVE is 1 while the queue has
 an accepted job that is not yet returned or any memory-port transaction
-outstanding. LAST_ERROR holds the code of the queue's latest error-log event,
-whether or not the log had room for it. A ring fault is in LAST_ERROR by the
-time a STATUS read shows NEEDS_RESET. The jobs that needs-reset aborts are
-logged later, when they are returned, and their codes then replace it.
+outstanding. In needs-reset and while resetting, ACTIVE can read 0. USED_IDX
+shows a used.idx value within 8 cycles of that write's B handshake. LAST_ERROR
+holds the code of the queue's latest error-log event, whether or not the log
+had room for it. A ring fault is in LAST_ERROR by the time a STATUS read shows
+NEEDS_RESET. The jobs that needs-reset aborts are logged later, when they are
+returned, and their codes then replace it.
 
 Queue setup and ring layout
 ---------------------------
@@ -703,9 +707,10 @@ check's code becomes the job's status. A malformed chain fails only its own job.
 2. Read descriptor h. If it carries INDIRECT, the code is CHAIN_INDIRECT when it
    also carries NEXT or when its len is 0 or not a multiple of 16. Otherwise
    the chain continues in the table at its addr, with T = len / 16 entries,
-   starting at entry 0, with the limit L = min(10, T). The head's WRITE flag is
-   ignored. Without INDIRECT the chain starts at descriptor h itself, with
-   L = min(10, S).
+   starting at entry 0, with the limit L = min(10, T). The block may read the
+   table's first L entries before it knows where the chain ends. The head's
+   WRITE flag is ignored. Without INDIRECT the chain starts at descriptor h
+   itself, with L = min(10, S).
 3. For the descriptor at chain position p (1 for the first):
 
    a. INDIRECT set gives CHAIN_INDIRECT.
@@ -1121,7 +1126,7 @@ Every job gets one used element, {id, len}. The id is the head index from the
 avail ring, zero-extended to 32 bits. The len is M N oe + 16 for an OK job, 16
 for any other job with a valid status buffer, and 0 for a job without one. A
 failed status write does not change the used element. It is recorded in the
-error log as WRITE_ERROR with the status buffer's burst address.
+error log as WRITE_ERROR with the status buffer address.
 
 For a job that does not end OK, every byte of its D rows is unspecified (its old
 value, its final value or an intermediate value), and no byte outside its D
@@ -1146,15 +1151,18 @@ Ordering rules
 6. After a job fails or aborts, it issues no new request, and the next job of
    its queue issues no operand read until every transaction of the failed job
    has its response. Write bursts whose AW was already issued are completed,
-   and their remaining beats may carry all-zero strobes.
+   and their remaining beats may carry all-zero strobes. A failed job, and
+   every job of a queue that faults, issues no new address more than 16 cycles
+   after the last beat or B response of the failing transaction.
 7. With the ordered bit set, a job issues no read of A, B, MX scales, bias or
    scale until every D write of every earlier job of its queue has its B
    response. The bit does not order chain or command-block reads.
 8. Jobs use the array in dispatch order. Memory that answers slowly without an
-   error is not a fault, so a job whose operand reads are slow also delays the
-   jobs dispatched after it, on every queue. Its cycle budget bounds that
-   delay: once the budget expires, the job is aborted as in rule 6, its late
-   reads drain on its own queue's ID, and the other queues go on.
+   error is not a fault, so a job whose operand reads or D writes are answered
+   slowly also delays the jobs dispatched after it, on every queue. Its cycle
+   budget bounds that delay: once the budget expires, the job is aborted as in
+   rule 6, its late responses drain on its own queue's ID, and the other queues
+   go on.
 
 Cycle budget
 ------------
@@ -1245,7 +1253,8 @@ free.
    * - 0x22
      - RING_WRITE_ERROR
      - Error response on a used.flags, used-element or used.idx write. The
-       address is the burst address.
+       address is that of the first ring field that the failing write carries
+       (used.flags, used.idx or the first used element).
    * - 0x23
      - ENABLE_FAILED
      - Enable with a bad size or misaligned ring address
@@ -1319,19 +1328,20 @@ by the queue reset. Other queues are not affected.
 Queue reset
 ~~~~~~~~~~~
 
-You start a queue reset by writing CTRL.RESET = 1. ENABLED and RESET_DONE
-clear and RESETTING sets at once. The block then stops the queue's walk, drops
-the data of every outstanding read of the queue as it arrives, and aborts every
-accepted job. It
-returns every accepted job in acceptance order, with OK if the job had finished,
-its earlier code if it had failed and ABORTED otherwise. These returns take one
-round of status and used-element writes followed by one used.idx write. A job
-whose walk had not yet found a valid status buffer returns with len 0. When no
-transaction of the queue is outstanding, the block sets LAST_AVAIL, USED_IDX,
-the previous avail.idx and the doorbell latch to 0, clears NEEDS_RESET,
-ENABLE_FAILED, LAST_ERROR and RESETTING, and sets RESET_DONE. The queue is then
-disabled. If the used ring fails during the returns, the returns stop, and the
-log records RING_WRITE_ERROR and one NOT_RETURNED per job left.
+You start a queue reset by writing CTRL.RESET = 1. ENABLED and RESET_DONE clear
+and RESETTING sets at once. The block then stops the queue's walk, drops the
+data of every outstanding read of the queue as it arrives, and aborts every
+accepted job. It returns every accepted job in acceptance order, with OK if the
+job had finished, its earlier code if it had failed and ABORTED otherwise.
+These returns take one round of status and used-element writes followed by one
+used.idx write. Apart from these returns, the queue issues no new address more
+than 64 cycles after CTRL.RESET takes effect. A job whose walk had not yet
+found a valid status buffer returns with len 0. When no transaction of the
+queue is outstanding, the block sets LAST_AVAIL, USED_IDX, the previous
+avail.idx and the doorbell latch to 0, clears NEEDS_RESET, ENABLE_FAILED,
+LAST_ERROR and RESETTING, and sets RESET_DONE. The queue is then disabled. If
+the used ring fails during the returns, the returns stop, and the log records
+RING_WRITE_ERROR and one NOT_RETURNED per job left.
 
 After RESET_DONE you read the returned used elements, clear avail.idx,
 used.flags and used.idx in memory, rewrite the ring registers if you want, and
@@ -1343,9 +1353,13 @@ Quiesce and idle
 Setting CTRL.QUIESCE stops every queue from reading avail.idx or ring entries
 and from accepting entries. Accepted jobs go on, finish and are returned, and a
 queue reset still runs. Doorbells to enabled queues are latched. Clearing
-QUIESCE acts as a doorbell to every enabled queue. STATUS.IDLE is 1 when no
-memory-port read or write is outstanding or waiting to be issued and no
-accepted job is unreturned in any queue.
+QUIESCE acts as a doorbell to every enabled queue. A queue that is disabled,
+quiesced or faulted issues no new avail.idx or ring-entry read and no new
+used.flags write more than 16 cycles after the register write takes effect or
+after the last beat or B response of the failing transaction. A used.flags
+write queued before a disable, quiesce or fault may still be issued.
+STATUS.IDLE is 1 when no memory-port read or write is outstanding or waiting to
+be issued and no accepted job is unreturned in any queue.
 
 Requests that meet
 ------------------
@@ -1360,7 +1374,8 @@ Requests that meet
      - Dropped
    * - Doorbell to a busy enabled queue, or during quiesce
      - Latched (see Polling and notification)
-   * - Ring register write while the queue is not disabled and inactive
+   * - Ring register write while the queue is enabled, draining, resetting or
+       in needs-reset
      - Ignored and logged as REG_LOCKED
    * - ENABLE cleared with jobs accepted or walking
      - Draining. Accepted jobs finish and are returned on the original ring.
@@ -1373,8 +1388,10 @@ Requests that meet
      - The reset runs and the enable is ignored. The queue ends disabled.
    * - RESET while resetting, or ENABLE while resetting or in needs-reset
      - Ignored
-   * - Queue reset and a needs-reset cause in the same cycle
-     - The reset runs and ends with NEEDS_RESET clear
+   * - A needs-reset cause whose response comes less than 8 cycles before a
+       queue reset takes effect
+     - The reset runs and ends with NEEDS_RESET clear. The cause may go
+       unlogged.
    * - Read and write of one register in the same cycle
      - The read returns the value from before the write
    * - RC read and an increment in the same cycle
@@ -1417,9 +1434,10 @@ never reach a result or a counter.
 AXI cannot abandon a burst. You must therefore assert i_rst_n together with the
 interconnect's reset of both the register and the memory port, or only after
 setting CTRL.QUIESCE and reading STATUS.IDLE = 1. If you reset the block alone
-while transactions are outstanding, responses that arrive afterwards are dropped
-and logged as STRAY_RESPONSE, and a write burst whose W beats were not all sent
-is never completed.
+while transactions are outstanding, responses that arrive afterwards are
+dropped and logged as STRAY_RESPONSE while no new request of their ID is
+outstanding, so enable no queue until every such response has arrived. A write
+burst whose W beats were not all sent is never completed.
 
 Reliability
 -----------

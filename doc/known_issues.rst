@@ -159,9 +159,10 @@ Weaknesses found by review, probes and unit tests
      - A double-bit codeword that no job owns is counted again on every sweep
        until something writes over it. This is the specified behaviour.
    * - Slow memory delays later jobs
-     - Jobs use the array in dispatch order, so a job whose reads are slow
-       without an error delays the jobs dispatched after it on every queue
-       until its cycle budget expires. A job without a budget is not bounded.
+     - Jobs use the array in dispatch order, so a job whose operand reads or
+       D writes are answered slowly without an error delays the jobs
+       dispatched after it on every queue until its cycle budget expires. A
+       job without a budget is not bounded.
    * - Two runs of one build folder
      - Two runs of ``dv/run_tests.sh`` cannot share a build folder, because
        each deletes the folder's logs when it starts. Each test's output now

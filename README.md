@@ -30,6 +30,8 @@ One package (`rtl/pkg/abx_cfg_pkg.sv`) defines the builds, selected by a define.
 | wide (simulation only) | `rtl/abx_wide.f` | 8 x 32 + check column | all four | 256 KiB | 512 bits | 8 |
 | gate-level (`make gl` only) | `ABX_BUILD_GL` | 4 x 8 + check column | INT8, INT4 | 16 KiB | 256 bits | 2 |
 
+The file lists also name `rtl/lib/abx_req_buf.sv`, a library module that no unit uses yet.
+
 ## Features
 
 - Eight (server) or four (edge) split-ring job queues with direct and indirect chains, one to eight D descriptors, chain and command validation, NO_NOTIFY handling, and in-order completion per queue with batched used.idx writes.
