@@ -92,8 +92,10 @@ $(SYN_OUT)/parts/%.v: $(SYN_SOURCES)
 # timed alone and leaves a timing model. Each unit is then buffered and timed
 # whole, with the repeated modules inside it as their models and the port
 # delays of the constraints at its boundary. Last, the buffered units are
-# timed together with the port delays at the top ports only. A run that fails
-# leaves its unit not timed, and the table then fails. UNITS="u_seq
+# timed together with the port delays at the top ports only. Every run
+# reports the setup and hold slack of the paths from the reset input. A run
+# that fails leaves its unit not timed, and the table then fails, as it does
+# on a reset slack that is negative or missing. UNITS="u_seq
 # abx_acc_lane top" picks some runs and reuses the models already written.
 # STA_JOBS runs that many units side by side.
 STA_JOBS   ?= 1

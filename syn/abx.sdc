@@ -17,7 +17,3 @@ set_output_delay -clock clk -min $out_min [all_outputs]
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
-
-# The reset net reaches every flop unbuffered until placement builds its tree,
-# so reset paths are left out here and timed after placement.
-set_false_path -from [get_ports i_rst_n]

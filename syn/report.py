@@ -1,10 +1,19 @@
 #!/usr/bin/env python3
-"""Synthesis table: cells, flops, area and worst setup slack per unit."""
+"""Synthesis table: cells, flops, area, worst setup slack and reset slack per unit."""
 
 import glob
 import json
+import math
 import re
 import sys
+
+
+def is_number(text):
+    """Tell whether a slack field holds a finite number."""
+    try:
+        return math.isfinite(float(text))
+    except ValueError:
+        return False
 
 
 def check_votes(netlist):
@@ -94,10 +103,12 @@ def main():
                 fields = [line.split() for line in handle]
         except FileNotFoundError:
             continue
-        record = {"path": [], "internal_path": []}
+        record = {"path": [], "internal_path": [], "reset_path": [], "reset_hold_path": []}
         for field in fields:
             if field[0] in record:
                 record[field[0]].append((float(field[1]), int(field[2]), field[3], field[4]))
+            elif field[0] == "reset":
+                record["reset"] = field[1:3]
             else:
                 record[field[0]] = field[1]
         if "failing" in record and "internal" in record and record["path"]:
@@ -109,10 +120,12 @@ def main():
     # times them again from their own drivers and loads.
     lines.append(f"| {'unit':<14} | {'cells':>9} | {'flops':>8} | {'macros':>6} | {'area um2':>11} "
                  f"| {'register to register ps':>23} | {'levels':>6} | {'with port delays ps':>19} "
-                 f"| {'endpoints under 0':>17} |")
+                 f"| {'endpoints under 0':>17} | {'reset setup ps':>14} | {'reset hold ps':>13} |")
     lines.append(f"|{'-' * 16}|{'-' * 11}|{'-' * 10}|{'-' * 8}|{'-' * 13}|{'-' * 25}|{'-' * 8}|{'-' * 21}"
-                 f"|{'-' * 19}|")
+                 f"|{'-' * 19}|{'-' * 16}|{'-' * 15}|")
     failed = False
+    repeated = set(sys.argv[2:])
+    reset_failures = []
     for unit, module in units:
         cells, flops, macros, area = total(module if module in modules else "\\" + module)
         if unit in timing:
@@ -124,11 +137,24 @@ def main():
         else:
             slack, levels, failing, internal = "not timed", "-", "-", "not timed"
             failed = True
+
+        # Every unit times its reset input, and a repeated module without
+        # a reset input shows none
+        reset = timing.get(unit, {}).get("reset", [])
+        if len(reset) != 2:
+            reset = ["missing", "missing"]
+        for kind, value in zip(("setup", "hold"), reset):
+            if value == "none" and unit in repeated:
+                continue
+            if not is_number(value) or float(value) < 0:
+                reset_failures.append(f"failing reset: {unit} {kind} slack {value}")
+                failed = True
         lines.append(f"| {unit:<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
-                     f"| {internal:>23} | {levels:>6} | {slack:>19} | {failing:>17} |")
+                     f"| {internal:>23} | {levels:>6} | {slack:>19} | {failing:>17} "
+                     f"| {reset[0]:>14} | {reset[1]:>13} |")
     cells, flops, macros, area = total("\\abx_top")
     lines.append(f"| {'total':<14} | {cells:>9} | {flops:>8} | {macros:>6} | {area:>11.1f} "
-                 f"| {'':>23} | {'':>6} | {'':>19} | {'':>17} |")
+                 f"| {'':>23} | {'':>6} | {'':>19} | {'':>17} | {'':>14} | {'':>13} |")
 
     # Failing paths inside units and repeated modules, then paths that miss
     # only with the port delays of the constraints
@@ -139,11 +165,21 @@ def main():
                 failed = True
     for unit, record in sorted(timing.items()):
         for slack, levels, start, end in record["path"]:
-            if slack < 0 and (slack, levels, start, end) not in record["internal_path"]:
+            if slack < 0 and (slack, levels, start, end) not in record["internal_path"] and start != "i_rst_n":
                 lines.append(f"under 0 with port delays: {unit} {slack:.1f} ps, {levels} levels, "
                              f"{start} -> {end}")
 
+    # Reset paths that miss, which a registered reset in the RTL must mend
+    lines += reset_failures
+    for unit, record in sorted(timing.items()):
+        for kind in ("reset_path", "reset_hold_path"):
+            for slack, levels, start, end in record[kind]:
+                if slack < 0:
+                    lines.append(f"failing {kind.replace('_', ' ')}: {unit} {slack:.1f} ps, {levels} levels, "
+                                 f"{start} -> {end}")
+
     # The buffered units timed together
+    fields = []
     try:
         with open(f"{out}/timing/top.txt") as handle:
             fields = [line.split() for line in handle]
@@ -160,6 +196,22 @@ def main():
     except (FileNotFoundError, IndexError, KeyError):
         lines.append("whole design: not timed")
         failed = True
+
+    # The reset input of the whole design
+    reset = next((f[1:3] for f in fields if f[0] == "reset"), None)
+    if reset is None or len(reset) != 2:
+        lines.append("whole design reset: not timed")
+        failed = True
+    else:
+        lines.append(f"whole design reset: setup slack {reset[0]} ps, hold slack {reset[1]} ps")
+        for kind, value in zip(("setup", "hold"), reset):
+            if not is_number(value) or float(value) < 0:
+                lines.append(f"failing reset: whole design {kind} slack {value}")
+                failed = True
+        for field in fields:
+            if field[0] in ("reset_path", "reset_hold_path") and float(field[1]) < 0:
+                lines.append(f"failing {field[0].replace('_', ' ')} in the whole design: {field[1]} ps, "
+                             f"{field[2]} levels, {field[3]} -> {field[4]}")
 
     # Every voted register keeps its three copies
     votes, short = check_votes(f"{out}/abx_top.v")

@@ -150,5 +150,32 @@ if {[llength $internal] == 0} {
 }
 puts $summary "tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
 puts $summary "hold [sta::format_time [sta::worst_slack_cmd min] 1]"
+
+# Worst setup and hold slack from the reset input through its buffer tree.
+# A module whose reset reaches no endpoint shows none, and one whose reset
+# paths are not timed shows untimed, which the table fails.
+set reset_slacks {none none}
+set reset_port [get_ports -quiet i_rst_n]
+if {[llength $reset_port] > 0 && [llength [get_fanout -from $reset_port -endpoints_only -flat]] > 0} {
+  set reset_slacks {}
+  foreach delay {max min} {
+    set worst [find_timing_paths -from $reset_port -path_delay $delay -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $worst] == 0} {
+      lappend reset_slacks untimed
+    } else {
+      lappend reset_slacks [format %.1f [get_property [lindex $worst 0] slack]]
+    }
+  }
+  write_paths $summary reset_path [find_timing_paths -from $reset_port -path_delay max \
+                                     -group_path_count 2000 -endpoint_path_count 1] $models
+  write_paths $summary reset_hold_path [find_timing_paths -from $reset_port -path_delay min \
+                                          -group_path_count 2000 -endpoint_path_count 1] $models
+  report_checks -from $reset_port -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 1 \
+    > $out/timing/$unit.reset.rpt
+  report_checks -from $reset_port -path_delay min -group_path_count 3 -fields {fanout cap slew} -digits 1 \
+    >> $out/timing/$unit.reset.rpt
+}
+puts $summary "reset $reset_slacks"
 close $summary
-puts "sta: $unit worst slack [sta::format_time [sta::worst_slack_cmd max] 1] ps, $failing failing endpoints"
+puts "sta: $unit worst slack [sta::format_time [sta::worst_slack_cmd max] 1] ps, $failing failing endpoints,\
+ reset setup [lindex $reset_slacks 0] hold [lindex $reset_slacks 1]"

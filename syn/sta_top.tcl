@@ -35,6 +35,18 @@ proc register_name {pin_name} {
   return [get_full_name $net]
 }
 
+# Count the logic levels of a path without buffers, flops and timing models
+proc logic_levels {points models} {
+  set levels 0
+  foreach point [lrange $points 1 end-1] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] ne "output"} { continue }
+    set cell_name [get_property [get_cells -of_objects $pin] ref_name]
+    if {![regexp {^(BUF|DFF|fake)} $cell_name] && $cell_name ni $models} { incr levels }
+  }
+  return $levels
+}
+
 # Worst paths of the whole design, one for each pair of start and end unit,
 # taken from every failing endpoint or else from the worst 5,000
 set summary [open $out/timing/top.txt w]
@@ -55,22 +67,43 @@ foreach path_end $path_ends {
   }
   if {[lsearch -exact $seen $key] >= 0} { continue }
   lappend seen $key
-  set levels 0
-  foreach point [lrange $points 1 end-1] {
-    set pin [get_property $point pin]
-    if {[get_property $pin direction] ne "output"} { continue }
-    set cell_name [get_property [get_cells -of_objects $pin] ref_name]
-    if {![regexp {^(BUF|DFF|fake)} $cell_name] && $cell_name ni $models} { incr levels }
-  }
   set slack [format %.1f [get_property $path_end slack]]
-  puts $summary "path $slack $levels [register_name $start] [register_name $end]"
+  puts $summary "path $slack [logic_levels $points $models] [register_name $start] [register_name $end]"
   lappend pair_ends $end
   if {[llength $seen] == 40} { break }
 }
 puts $summary "failing $failing"
 puts $summary "tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
 puts $summary "hold [sta::format_time [sta::worst_slack_cmd min] 1]"
+
+# Worst setup and hold slack from the reset input, and the worst reset path
+# into each unit
+set reset_port [get_ports i_rst_n]
+set reset_slacks {}
+foreach delay {max min} tag {reset_path reset_hold_path} {
+  set seen {}
+  set path_ends [find_timing_paths -from $reset_port -path_delay $delay -group_path_count 5000 -endpoint_path_count 1]
+  if {[llength $path_ends] == 0} {
+    lappend reset_slacks untimed
+    continue
+  }
+  lappend reset_slacks [format %.1f [get_property [lindex $path_ends 0] slack]]
+  foreach path_end $path_ends {
+    set points [get_property $path_end points]
+    set end [get_full_name [get_property [lindex $points end] pin]]
+    set key [regsub {\[\d+\]$} [lindex [split $end /] 0] {}]
+    if {[lsearch -exact $seen $key] >= 0} { continue }
+    lappend seen $key
+    set slack [format %.1f [get_property $path_end slack]]
+    puts $summary "$tag $slack [logic_levels $points $models] i_rst_n [register_name $end]"
+  }
+}
+puts $summary "reset $reset_slacks"
 close $summary
+report_checks -from $reset_port -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 1 \
+  > $out/timing/top.reset.rpt
+report_checks -from $reset_port -path_delay min -group_path_count 3 -fields {fanout cap slew} -digits 1 \
+  >> $out/timing/top.reset.rpt
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 > $out/timing/top.paths.rpt
 
 # Report the worst path of each of the first ten pairs
@@ -81,4 +114,5 @@ foreach end [lrange $pair_ends 0 9] {
   if {[llength $target] == 0} { set target [get_ports $end] }
   report_checks -to $target -path_delay max -fields {fanout cap slew} -digits 1 >> $out/timing/top.pairs.rpt
 }
-puts "sta: whole design worst slack [sta::format_time [sta::worst_slack_cmd max] 1] ps, $failing failing endpoints"
+puts "sta: whole design worst slack [sta::format_time [sta::worst_slack_cmd max] 1] ps, $failing failing endpoints,\
+ reset setup [lindex $reset_slacks 0] hold [lindex $reset_slacks 1]"
