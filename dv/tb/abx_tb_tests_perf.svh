@@ -141,43 +141,86 @@ task automatic test_top_perf_gemm_tt();
   perf_gemm(1, 1);
 endtask
 
-// Two queued 256 x 256 x 256 INT8 jobs against one alone
+// Orientation of A and B as the command block in host memory gives it
+function automatic bit [1:0] perf_orientation(abx_job job);
+  bit [15:0] format_word = u_mem.store.read16(job.cmd_addr + 6);
+  return {format_word[3], format_word[2]};
+endfunction
+
+// Two queued 256 x 256 x 256 INT8 jobs against one alone, in each orientation of A
+// and B. Orientation moves the load and store tails by thousands of cycles, so the
+// solo job and the pair of one measurement share theirs.
 task automatic test_top_perf_queue_gap();
-  abx_job solo[$];
-  abx_job pair[$];
-  longint unsigned solo_span;
-  longint unsigned pair_span;
-  longint unsigned mac_cycles;
-  longint unsigned extra;
+  longint worst_gap = 0;
+  string worst_orientation = "";
+  int unsigned posted = 0;
   build_env();
   dut_memory();
   perf_memory();
   rings[0].setup(16);
-  for (int i = 0; i < 3; i++) begin
-    abx_job job = gemm_job($sformatf("gap_%0d", i), 256, 256, 256);
-    job.cmd.a_transposed = $urandom % 2;
-    job.cmd.b_transposed = $urandom % 2;
-    rings[0].build(job);
-    if (i == 0) solo.push_back(job);
-    else pair.push_back(job);
+
+  for (int t = 0; t < 4; t++) begin
+    string orientation = $sformatf("A%s B%s", t[0] ? "t" : "n", t[1] ? "t" : "n");
+    abx_job solo[$];
+    abx_job pair[$];
+    longint unsigned solo_span;
+    longint unsigned pair_span;
+    longint unsigned mac_cycles;
+    longint unsigned extra;
+    longint gap;
+    int unsigned checked_before = scoreboard.checked;
+
+    // Build the solo job and the pair in one orientation
+    for (int i = 0; i < 3; i++) begin
+      abx_job job = gemm_job($sformatf("gap_t%0d_%0d", t, i), 256, 256, 256);
+      job.cmd.a_transposed = t[0];
+      job.cmd.b_transposed = t[1];
+      rings[0].build(job);
+      if (i == 0) solo.push_back(job);
+      else pair.push_back(job);
+    end
+    posted += 3;
+
+    // Check that the block reads one orientation in all three command blocks
+    abx_tb_report::check(perf_orientation(solo[0]) == 2'(t), $sformatf(
+                         "%s: solo job command block gives orientation %0d, expected %0d",
+                         orientation, perf_orientation(solo[0]), t));
+    foreach (pair[i])
+      abx_tb_report::check(perf_orientation(pair[i]) == perf_orientation(solo[0]), $sformatf(
+                           "%s: paired job %0d has orientation %0d, the solo job %0d",
+                           orientation, i, perf_orientation(pair[i]),
+                           perf_orientation(solo[0])));
+
+    // Run one job alone, then two queued together
+    $display("[%0t] queue gap %s: one job", $time, orientation);
+    perf_run(solo, $sformatf("%s one job", orientation), solo_span);
+    wait_block_idle($sformatf("after the %s solo job", orientation));
+    $display("[%0t] queue gap %s: two jobs", $time, orientation);
+    perf_run(pair, $sformatf("%s two jobs", orientation), pair_span);
+    wait_block_idle($sformatf("after the %s pair", orientation));
+    abx_tb_report::check(scoreboard.checked == checked_before + 3, $sformatf(
+                         "%s: %0d of 3 jobs checked", orientation,
+                         scoreboard.checked - checked_before));
+
+    // Compare the extra span with one job's MAC cycles plus the gap target
+    mac_cycles = perf_mac_cycles(pair[1].cmd);
+    extra = pair_span > solo_span ? pair_span - solo_span : 0;
+    gap = longint'(extra) - longint'(mac_cycles);
+    $display("[%0t] perf: queue gap %s: one job %0d cycles, two jobs %0d cycles, extra %0d, gap %0d, target %0d (extra at most %0d)",
+             $time, orientation, solo_span, pair_span, extra, gap, PERF_GAP_CYCLES,
+             mac_cycles + PERF_GAP_CYCLES);
+    abx_tb_report::check(solo_span != 0 && pair_span != 0 &&
+                         extra <= mac_cycles + PERF_GAP_CYCLES, $sformatf(
+                         "%s: two queued jobs took %0d cycles more than one, over %0d + %0d",
+                         orientation, extra, mac_cycles, PERF_GAP_CYCLES));
+    if (t == 0 || gap > worst_gap) begin
+      worst_gap = gap;
+      worst_orientation = orientation;
+    end
   end
-
-  // Run one job alone, then two queued together
-  perf_run(solo, "one job", solo_span);
-  wait_block_idle("after the solo job");
-  perf_run(pair, "two jobs", pair_span);
-  finish_gemm(3, 200_000);
-
-  // Compare the extra span with one job's MAC cycles plus the gap target
-  mac_cycles = perf_mac_cycles(pair[1].cmd);
-  extra = pair_span > solo_span ? pair_span - solo_span : 0;
-  $display("[%0t] perf: one job %0d cycles, two jobs %0d cycles, extra %0d, gap %0d, target %0d",
-           $time, solo_span, pair_span, extra, longint'(extra) - longint'(mac_cycles),
-           PERF_GAP_CYCLES);
-  abx_tb_report::check(solo_span != 0 && pair_span != 0 &&
-                       extra <= mac_cycles + PERF_GAP_CYCLES, $sformatf(
-                       "two queued jobs took %0d cycles more than one, over %0d + %0d", extra,
-                       mac_cycles, PERF_GAP_CYCLES));
+  $display("[%0t] perf: queue gap worst %0d cycles (%s), target %0d", $time, worst_gap,
+           worst_orientation, PERF_GAP_CYCLES);
+  finish_gemm(posted, 200_000);
 endtask
 
 // Read ARRAY_BUSY low word first, which copies the high word of the same count
