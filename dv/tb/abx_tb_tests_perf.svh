@@ -147,9 +147,15 @@ function automatic bit [1:0] perf_orientation(abx_job job);
   return {format_word[3], format_word[2]};
 endfunction
 
+// Offsets within a 64-byte block of a job's A, B and first D buffer
+function automatic bit [17:0] perf_placement(abx_job job);
+  return {6'(job.cmd.a_addr), 6'(job.cmd.b_addr), 6'(job.d_addr[0])};
+endfunction
+
 // Two queued 256 x 256 x 256 INT8 jobs against one alone, in each orientation of A
-// and B. Orientation moves the load and store tails by thousands of cycles, so the
-// solo job and the pair of one measurement share theirs.
+// and B. Orientation moves the load and store tails by thousands of cycles, and an
+// unaligned buffer by hundreds, so the three jobs of one measurement share their
+// orientation and start every buffer on a 64-byte boundary.
 task automatic test_top_perf_queue_gap();
   longint worst_gap = 0;
   string worst_orientation = "";
@@ -175,6 +181,9 @@ task automatic test_top_perf_queue_gap();
       abx_job job = gemm_job($sformatf("gap_t%0d_%0d", t, i), 256, 256, 256);
       job.cmd.a_transposed = t[0];
       job.cmd.b_transposed = t[1];
+
+      // Align the heap, so that A, B, the command block and D follow on 64-byte boundaries
+      void'(u_mem.store.alloc(0, 64));
       rings[0].build(job);
       if (i == 0) solo.push_back(job);
       else pair.push_back(job);
@@ -190,6 +199,17 @@ task automatic test_top_perf_queue_gap();
                            "%s: paired job %0d has orientation %0d, the solo job %0d",
                            orientation, i, perf_orientation(pair[i]),
                            perf_orientation(solo[0])));
+
+    // Check that every buffer of the three jobs starts on a 64-byte boundary
+    abx_tb_report::check(perf_placement(solo[0]) == 0, $sformatf(
+                         "%s: solo job A, B and D offsets %0d, %0d and %0d, expected 0",
+                         orientation, solo[0].cmd.a_addr % 64, solo[0].cmd.b_addr % 64,
+                         solo[0].d_addr[0] % 64));
+    foreach (pair[i])
+      abx_tb_report::check(perf_placement(pair[i]) == 0, $sformatf(
+                           "%s: paired job %0d A, B and D offsets %0d, %0d and %0d, expected 0",
+                           orientation, i, pair[i].cmd.a_addr % 64, pair[i].cmd.b_addr % 64,
+                           pair[i].d_addr[0] % 64));
 
     // Run one job alone, then two queued together
     $display("[%0t] queue gap %s: one job", $time, orientation);
