@@ -50,6 +50,7 @@ module abx_csr_queue
 
   localparam int unsigned PENDING_W = 16;
   localparam int unsigned TIMER_W = 32;
+  localparam int unsigned STATUS_RESET_DONE_BIT = 4;
 
   // Ring registers
   logic [63:0] desc_r;
@@ -119,17 +120,22 @@ module abx_csr_queue
   assign write_irq_timer = i_we && i_waddr == OFF_IRQ_TIMER;
   assign write_ack = i_we && i_waddr == OFF_IRQ_ACK;
 
+  // End a reset one cycle after the lifecycle unit raises reset done. That unit clears
+  // the queue's indices and code with a pulse in the same cycle, so they read 0 only
+  // from the next one. The page shows RESET_DONE and clears ENABLE_FAILED and its own
+  // code together at that later edge, and stays resetting and locked until then.
+  assign reset_end = i_status.reset_done && !reset_done_seen_r;
+  assign reset_done = i_status.reset_done && reset_done_seen_r && !enable_r && !reset_pend_r;
+
   // Lifecycle view, with this page's requests ahead of abx_ras
-  assign resetting = reset_pend_r || i_status.state == QS_RESETTING;
+  assign resetting = reset_pend_r || i_status.state == QS_RESETTING || reset_end;
   assign needs_reset = i_status.state == QS_NEEDS_RESET && !reset_pend_r;
   assign active = i_status.state == QS_ACTIVE || i_status.state == QS_DRAINING;
 
   // Show a faulted queue disabled at once. The lifecycle unit's forced disable
   // clears enable_r one cycle after its state shows needs-reset.
   assign enabled = enable_r && !needs_reset;
-  assign reset_done = i_status.reset_done && !enable_r && !reset_pend_r;
-  assign locked = enable_r || reset_pend_r || i_locked;
-  assign reset_end = i_status.reset_done && !reset_done_seen_r;
+  assign locked = enable_r || reset_pend_r || i_locked || reset_end;
 
   // Check sizes and ring alignment for an enable
   assign size_pow2 = size_r != '0 && (size_r & (size_r - 16'd1)) == '0;
@@ -246,7 +252,8 @@ module abx_csr_queue
       o_doorbell <= doorbell_nxt;
       o_reset_req <= reset_req_nxt;
 
-      // Raise own events, and note which error source spoke last
+      // Raise own events, and note which error source spoke last. The end of a reset
+      // clears the code of an event that meets it, as that event came while resetting.
       event_valid_r <= event_nxt;
       if (event_nxt) begin
         event_code_r <= event_code_nxt;
@@ -263,9 +270,15 @@ module abx_csr_queue
     end
   end
 
-  // The lifecycle unit clears its code a cycle after RESET_DONE rises and logs nothing more
-  // for the queue until it is enabled, so hide its code while RESET_DONE shows
+  // Show no lifecycle code beside RESET_DONE
   assign last_error = own_newer_r ? own_last_r : reset_done ? '0 : i_status.last_error;
+
+  // STATUS fields
+  logic [31:0] status;
+
+  assign status = {
+    16'd0, last_error, 2'd0, enable_failed_r, reset_done, resetting, needs_reset, active, enabled
+  };
 
   // Register acknowledgements and completions apart from the register port and the
   // completion unit. The extra completion stage keeps every completion that meets an
@@ -372,18 +385,7 @@ module abx_csr_queue
       OFF_USED_HI: o_rdata = used_r[63:32];
       OFF_SIZE: o_rdata = {16'd0, size_r};
       OFF_CTRL: o_rdata = {30'd0, resetting, enabled};
-      OFF_STATUS:
-      o_rdata = {
-        16'd0,
-        last_error,
-        2'd0,
-        enable_failed_r,
-        reset_done,
-        resetting,
-        needs_reset,
-        active,
-        enabled
-      };
+      OFF_STATUS: o_rdata = status;
       OFF_IRQ_CTRL: o_rdata = {irq_threshold_r, 15'd0, irq_enable_r};
       OFF_IRQ_TIMER: o_rdata = irq_limit_r;
       OFF_IRQ_STATUS: o_rdata = {13'd0, irq_r, expired_r, irq_error_r, pending_r};
@@ -428,6 +430,20 @@ module abx_csr_queue
   assert property (pending_r == '0 |-> !expired_r);
   // A needs-reset queue loses its enable by the next cycle
   assert property (needs_reset |=> !enable_r);
+
+  // RESET_DONE rises alone, in the cycle in which RESETTING falls
+  assert property ($rose(reset_done) |-> status == 32'(1) << STATUS_RESET_DONE_BIT);
+  assert property ($fell(resetting) |-> reset_done);
+  // Until a new own event, RESET_DONE keeps ENABLE_FAILED and LAST_ERROR as the reset left them
+  assert property (reset_done && $past(
+      reset_done
+  ) && !event_valid_r |-> $stable(
+      enable_failed_r
+  ) && $stable(
+      last_error
+  ));
+  // A reset queue has zero indices until its next enable
+  assert property (reset_done |-> i_last_avail == '0 && i_used_idx == '0);
 `endif
 
 endmodule : abx_csr_queue

@@ -1451,3 +1451,152 @@ task automatic test_array_busy();
   check(value == 0, $sformatf("ARRAY_BUSY %h after a block reset", value));
   end_test();
 endtask
+
+// One read-back sample, by its cycle less the cycle in which the reset ended
+typedef struct {
+  longint offset;
+  bit [31:0] value;
+} sample_t;
+
+// Read one register back to back until some cycles after the end of the reset
+task automatic poll_reset_end(int q, bit [15:0] addr, int after, output sample_t samples[$]);
+  longint unsigned issued[$];
+  int waited = 0;
+  samples.delete();
+  arvalid = 1'b1;
+  araddr  = addr;
+  rready  = 1'b1;
+  while (waited < 2000 && (m_done_at[q] == 0 || cycle < m_done_at[q] + longint'(after))) begin
+    step();
+    waited++;
+    if (ar_hs) issued.push_back(cycle);
+    if (r_hs) samples.push_back('{offset: 0, value: r_data_seen});
+  end
+  arvalid = 1'b0;
+  while (samples.size() < issued.size() && waited < 2000) begin
+    step();
+    waited++;
+    if (r_hs) samples.push_back('{offset: 0, value: r_data_seen});
+  end
+  rready = 1'b0;
+  check(waited < 2000 && m_done_at[q] != 0, $sformatf("reads of %h around the reset end", addr));
+  foreach (samples[i]) begin
+    samples[i].offset = longint'(issued[i]) - longint'(m_done_at[q]);
+  end
+endtask
+
+// Cause an error of one kind, reset the queue a given number of cycles later and
+// read one register in every third cycle from a given phase
+localparam int ERR_ENABLE = 0;
+localparam int ERR_LOCKED = 1;
+localparam int ERR_FAULT = 2;
+
+task automatic reset_after_error(int q, int kind, int delay, int phase, bit [15:0] addr,
+                                 output sample_t samples[$]);
+  bit [1:0] resp;
+  block_reset();
+  case (kind)
+    ERR_ENABLE: begin
+      wr(qpage(q, Q_SIZE), 32'd3);
+      wr(qpage(q, Q_CTRL), 32'h1);
+    end
+    ERR_LOCKED: begin
+      setup_queue(q);
+      wr(qpage(q, Q_DESC_LO), 32'h40);
+    end
+    default: begin
+      setup_queue(q);
+      push_log('{qid: qid_t'(q), head: 16'd0, code: LOG_RING_READ_ERROR, addr: 64'h2000_0000});
+      m_enter_nr[q] = 1;
+    end
+  endcase
+
+  // Indices that the ring and completion units hold until the reset clears them
+  q_last_avail[q] = 16'h0105;
+  q_used_idx[q] = 16'h0103;
+  step(delay);
+  axil_write(qpage(q, Q_CTRL), 32'h2, resp, 4'hF, 0, 0, 0);
+  check(resp == OKAY, "reset write answered OKAY");
+  step(phase);
+  poll_reset_end(q, addr, 12, samples);
+endtask
+
+// STATUS in every cycle around the end of a queue reset that follows a failed enable, a
+// locked ring write or a ring fault. No read shows RESET_DONE beside an older flag, code or
+// index, and none shows the queue neither resetting nor reset.
+task automatic test_reset_end();
+  int q = $urandom_range(0, NQ - 1);
+  bit [31:0] during_reset[3] = '{
+      ST_RESETTING | ST_ENABLE_FAILED | (32'h23 << 8),
+      ST_RESETTING | (32'h24 << 8),
+      ST_RESETTING | (32'h21 << 8)
+  };
+  string kind_name[3] = '{"failed enable", "REG_LOCKED write", "ring fault"};
+  bit [31:0] status[longint];
+  bit [31:0] last_avail[longint];
+  bit [31:0] used_idx[longint];
+  longint first;
+  string what;
+  int errors;
+  int bad;
+  bit firsts[bit [31:0]];
+  begin_test("reset_end_status");
+  for (int kind = 0; kind < 3; kind++) begin
+    bad = 0;
+    firsts.delete();
+    for (int delay = 2; delay <= 62; delay++) begin
+      status.delete();
+      last_avail.delete();
+      used_idx.delete();
+      first = 1000;
+      what = $sformatf("%s, reset %0d cycles later", kind_name[kind], delay);
+      errors = test_errors;
+
+      // Read each register from three phases, so that every cycle is read
+      for (int phase = 0; phase < 3; phase++) begin
+        sample_t samples[$];
+        reset_after_error(q, kind, delay, phase, qpage(q, Q_STATUS), samples);
+        foreach (samples[i]) status[samples[i].offset] = samples[i].value;
+        reset_after_error(q, kind, delay, phase, qpage(q, Q_LAST_AVAIL), samples);
+        foreach (samples[i]) last_avail[samples[i].offset] = samples[i].value;
+        reset_after_error(q, kind, delay, phase, qpage(q, Q_USED_IDX), samples);
+        foreach (samples[i]) used_idx[samples[i].offset] = samples[i].value;
+      end
+
+      // RESET_DONE shows alone from its first read on, and RESETTING until then
+      foreach (status[offset]) begin
+        if (status[offset][4] && offset < first) first = offset;
+      end
+      check(first < 1000, {what, ": RESET_DONE shows"});
+      if (first < 1000) firsts[status[first]] = 1;
+      foreach (status[offset]) begin
+        if (offset >= first) begin
+          check(status[offset] == ST_RESET_DONE, $sformatf(
+                "%s: STATUS %h at %0d, RESET_DONE first at %0d", what, status[offset], offset,
+                first));
+        end else begin
+          check(status[offset] == during_reset[kind], $sformatf(
+                "%s: STATUS %h at %0d before RESET_DONE at %0d, expected %h", what,
+                status[offset], offset, first, during_reset[kind]));
+        end
+      end
+
+      // Every cycle around the first RESET_DONE is read, and the indices read 0 in each
+      // cycle in which STATUS shows RESET_DONE
+      for (longint offset = first - 3; offset <= first + 3; offset++) begin
+        check(status.exists(offset) && last_avail.exists(offset) && used_idx.exists(offset), $sformatf(
+              "%s: cycle %0d around the reset end read", what, offset));
+        if (offset >= first && last_avail.exists(offset) && used_idx.exists(offset)) begin
+          check(last_avail[offset] == 0 && used_idx[offset] == 0, $sformatf(
+                "%s: LAST_AVAIL %h and USED_IDX %h at %0d, RESET_DONE first at %0d", what,
+                last_avail[offset], used_idx[offset], offset, first));
+        end
+      end
+      if (test_errors != errors) bad++;
+    end
+    $display("  %s: %0d of 61 reset delays failed", kind_name[kind], bad);
+    foreach (firsts[value]) $display("  %s: a first read with RESET_DONE returned %h",
+                                     kind_name[kind], value);
+  end
+  end_test();
+endtask

@@ -249,8 +249,10 @@ module tb_csr;
   bit [7:0] m_last_error[NQ];
   int m_reset_timer[NQ];
   bit m_enter_nr[NQ];
+  longint unsigned m_done_at[NQ];
   logic [NQ-1:0] m_force_r = '0;
   logic [NQ-1:0] m_error_r = '0;
+  logic [NQ-1:0] m_clear_r = '0;
 
   initial begin
     for (int q = 0; q < NQ; q++) begin
@@ -259,31 +261,42 @@ module tb_csr;
       m_reset_done[q] = 0;
       m_last_error[q] = '0;
       m_enter_nr[q] = 0;
+      m_done_at[q] = 0;
     end
   end
 
+  // The end of a reset raises reset done together with the clear pulse, and the code
+  // and the indices of the ring and completion units read 0 from the cycle after it
   always @(posedge clk) begin
     for (int q = 0; q < NQ; q++) begin
       m_force_r[q] <= 1'b0;
       m_error_r[q] <= 1'b0;
+      m_clear_r[q] <= 1'b0;
       if (!rst_n) begin
         m_state[q] = M_OFF;
         m_active[q] = 0;
         m_reset_done[q] = 0;
         m_last_error[q] = '0;
         m_enter_nr[q] = 0;
+        m_done_at[q] = 0;
       end else begin
         if (q_cfg[q].enable) m_reset_done[q] = 0;
         if (log_valid && log_ready && log_entry.qid == qid_t'(q) &&
             log_entry.code != LOG_STRAY_RESPONSE)
           m_last_error[q] = log_entry.code;
+        if (m_clear_r[q]) begin
+          m_last_error[q] = '0;
+          q_last_avail[q] <= '0;
+          q_used_idx[q] <= '0;
+        end
         case (m_state[q])
           M_RESETTING: begin
             if (m_reset_timer[q] == 0) begin
               m_state[q] = M_OFF;
               m_reset_done[q] = 1;
-              m_last_error[q] = '0;
+              m_done_at[q] = cycle;
               m_force_r[q] <= 1'b1;
+              m_clear_r[q] <= 1'b1;
             end else begin
               m_reset_timer[q]--;
             end
@@ -305,6 +318,7 @@ module tb_csr;
           m_state[q] = M_RESETTING;
           m_reset_timer[q] = RESET_CYCLES;
           m_reset_done[q] = 0;
+          m_done_at[q] = 0;
         end
       end
     end
@@ -486,6 +500,7 @@ module tb_csr;
     test_ack_race();
     test_doorbell_reset();
     test_array_busy();
+    test_reset_end();
     $display("tb_csr: %0d tests passed, %0d failed", passes, fails);
     $display("DONE tb_csr");
     $finish;
