@@ -113,8 +113,7 @@ module abx_ras_queue
   // The state field carries what STATUS shows, with ENABLED kept in abx_csr
   always_comb begin
     o_status.reset_done = reset_done_r;
-    // The log clears LAST_ERROR a cycle after reset done is shown, so hide it meanwhile
-    o_status.last_error = o_clear ? '0 : i_last_error;
+    o_status.last_error = i_last_error;
     case (state_r)
       LS_RESET: o_status.state = QS_RESETTING;
       LS_FAULT: o_status.state = QS_NEEDS_RESET;
