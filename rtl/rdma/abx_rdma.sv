@@ -42,6 +42,7 @@ module abx_rdma
     output job_err_t                      o_err,
     output logic         [NUM_QUEUES-1:0] o_q_busy,
     output logic         [   NUM_CTX-1:0] o_ctx_idle,
+    output logic         [   NUM_CTX-1:0] o_ctx_read_shown,
     output logic                          o_stray,
     output logic         [  AXI_ID_W-1:0] o_stray_id
 );
@@ -73,6 +74,13 @@ module abx_rdma
   logic      [ADDR_LINE_W-1:0]             ar_line;
   logic      [            7:0]             ar_len;
   qid_t                                    ar_user;
+  logic      [    ENTRY_W-1:0]             ar_entry;
+  logic                                    ar_push;
+  logic                                    ar_out_free;
+  logic                                    ar_load;
+  logic                                    ar_skid_r;
+  logic      [    ENTRY_W-1:0]             ar_skid_entry_r;
+  logic      [    ENTRY_W-1:0]             ar_load_entry;
   logic      [   AXI_ID_W-1:0]             ar_out_id;
   logic      [ADDR_LINE_W-1:0]             ar_out_line;
   qid_t                                    ar_out_user;
@@ -151,43 +159,48 @@ module abx_rdma
   end
 
   abx_rdma_track u_track (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ring_valid (i_ring_valid),
-      .o_ring_ready (o_ring_ready),
-      .i_ring_req   (i_ring_req),
-      .i_burst_valid(burst_valid),
-      .o_burst_ready(burst_ready),
-      .i_burst      (burst),
-      .i_slot_live  (slot_live),
-      .o_issue_valid(issue_valid),
-      .o_issue_slot (issue_slot),
-      .o_issue_lines(issue_lines),
-      .o_last_valid (last_valid),
-      .o_last_slot  (last_slot),
-      .o_ar_valid   (ar_valid),
-      .i_ar_ready   (ar_ready),
-      .o_ar_id      (ar_id),
-      .o_ar_line    (ar_line),
-      .o_ar_len     (ar_len),
-      .o_ar_user    (ar_user),
-      .i_r_valid    (r_valid),
-      .o_r_ready    (r_ready),
-      .i_r_id       (r_id),
-      .i_r_data     (r_data),
-      .i_r_resp     (r_resp),
-      .i_r_last     (r_last),
-      .i_credit_ok  (credit_ok),
-      .o_credit_take(credit_take),
-      .o_beat_valid (beat_valid),
-      .o_beat       (beat),
-      .i_ctx_abort  (ctx_abort_r),
-      .i_q_kill     (q_kill_r),
-      .i_ring_abort (i_ctx_abort),
-      .i_ring_kill  (i_q_kill),
-      .o_q_entries  (q_entries),
-      .o_stray      (o_stray),
-      .o_stray_id   (o_stray_id)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ring_valid    (i_ring_valid),
+      .o_ring_ready    (o_ring_ready),
+      .i_ring_req      (i_ring_req),
+      .i_burst_valid   (burst_valid),
+      .o_burst_ready   (burst_ready),
+      .i_burst         (burst),
+      .i_slot_live     (slot_live),
+      .o_issue_valid   (issue_valid),
+      .o_issue_slot    (issue_slot),
+      .o_issue_lines   (issue_lines),
+      .o_last_valid    (last_valid),
+      .o_last_slot     (last_slot),
+      .o_ar_valid      (ar_valid),
+      .i_ar_ready      (ar_ready),
+      .o_ar_id         (ar_id),
+      .o_ar_line       (ar_line),
+      .o_ar_len        (ar_len),
+      .o_ar_user       (ar_user),
+      .o_ar_entry      (ar_entry),
+      .i_ar_load       (ar_load),
+      .i_ar_load_skid  (ar_skid_r),
+      .i_ar_load_entry (ar_load_entry),
+      .o_ctx_read_shown(o_ctx_read_shown),
+      .i_r_valid       (r_valid),
+      .o_r_ready       (r_ready),
+      .i_r_id          (r_id),
+      .i_r_data        (r_data),
+      .i_r_resp        (r_resp),
+      .i_r_last        (r_last),
+      .i_credit_ok     (credit_ok),
+      .o_credit_take   (credit_take),
+      .o_beat_valid    (beat_valid),
+      .o_beat          (beat),
+      .i_ctx_abort     (ctx_abort_r),
+      .i_q_kill        (q_kill_r),
+      .i_ring_abort    (i_ctx_abort),
+      .i_ring_kill     (i_q_kill),
+      .o_q_entries     (q_entries),
+      .o_stray         (o_stray),
+      .o_stray_id      (o_stray_id)
   );
 
   abx_rdma_resp u_resp (
@@ -228,6 +241,27 @@ module abx_rdma
       .o_data ({ar_out_id, ar_out_line, o_m_axi_arlen, ar_out_user})
   );
 
+  // Follow which tracker entry the AR output register loads. This mirrors the slice's skid
+  // entry, so that the tracker can report an operand read in the cycle it shows at the port.
+  assign ar_push = ar_valid && ar_ready;
+  assign ar_out_free = !o_m_axi_arvalid || i_m_axi_arready;
+  assign ar_load = ar_out_free && (ar_skid_r || ar_push);
+  assign ar_load_entry = ar_skid_r ? ar_skid_entry_r : ar_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_skid_r <= 1'b0;
+    end else begin
+      ar_skid_r <= !ar_out_free && (ar_skid_r || ar_push);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!ar_skid_r) begin
+      ar_skid_entry_r <= ar_entry;
+    end
+  end
+
   assign o_m_axi_arid = ar_out_id;
   assign o_m_axi_araddr = {ar_out_line, LINE_SHIFT'(0)};
   assign o_m_axi_aruser = ar_out_user;
@@ -255,9 +289,27 @@ module abx_rdma
   assign o_q_busy   = q_entries | resp_q_busy;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axi_arvalid |->
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  assert property (o_m_axi_arvalid |->
     (o_m_axi_araddr[11:0] >> LINE_SHIFT) + 12'(o_m_axi_arlen) < 12'(PAGE_LINES));
+
+  // The mirror holds an entry exactly while the slice's skid does
+  assert property (ar_skid_r |-> !ar_ready);
+  assert property ($past(i_rst_n) && !ar_ready |-> ar_skid_r);
+
+  // A load of the output register shows a new AR in the next cycle, and nothing else does
+  logic ar_held_r;
+  always_ff @(posedge i_clk) begin
+    ar_held_r <= i_rst_n && o_m_axi_arvalid && !i_m_axi_arready;
+  end
+  assert property ($past(i_rst_n) |-> $past(ar_load) == (o_m_axi_arvalid && !ar_held_r));
+
+  // An operand read is reported only in the first cycle its AR shows
+  assert property (o_ctx_read_shown != '0 |->
+    o_m_axi_arvalid && !ar_held_r && int'(o_m_axi_arid) >= OPERAND_ID_BASE);
 `endif
 
 endmodule

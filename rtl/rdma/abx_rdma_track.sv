@@ -25,6 +25,11 @@ module abx_rdma_track
     output logic         [ADDR_LINE_W-1:0]             o_ar_line,
     output logic         [            7:0]             o_ar_len,
     output qid_t                                       o_ar_user,
+    output logic         [    ENTRY_W-1:0]             o_ar_entry,
+    input  logic                                       i_ar_load,
+    input  logic                                       i_ar_load_skid,
+    input  logic         [    ENTRY_W-1:0]             i_ar_load_entry,
+    output logic         [    NUM_CTX-1:0]             o_ctx_read_shown,
     input  logic                                       i_r_valid,
     output logic                                       o_r_ready,
     input  logic         [   AXI_ID_W-1:0]             i_r_id,
@@ -126,6 +131,10 @@ module abx_rdma_track
   logic                                     s1_retire;
   logic                                     stray_r;
   logic      [   AXI_ID_W-1:0]              stray_id_r;
+
+  logic                                     load_operand;
+  ctx_t                                     load_ctx;
+  logic      [    NUM_CTX-1:0]              read_shown_r;
 
   // Pick the lowest free entry
   abx_prio_enc #(
@@ -282,6 +291,35 @@ module abx_rdma_track
   assign o_ar_line = alloc_entry.line_addr;
   assign o_ar_len = alloc_entry.len;
   assign o_ar_user = alloc_qid;
+  assign o_ar_entry = free_idx;
+
+  // Report a live operand read in the cycle it first shows at the port. The AR comes either
+  // straight from this cycle's burst or from the skid entry of the output register, whose
+  // entry flags then tell whether its job was stopped in the meantime.
+  always_comb begin
+    if (i_ar_load_skid) begin
+      load_operand = valid_r[i_ar_load_entry] && !ring_r[i_ar_load_entry] &&
+          !dead_r[i_ar_load_entry] && !i_ctx_abort[ctx_r[i_ar_load_entry]] &&
+          !i_q_kill[qid_r[i_ar_load_entry]];
+      load_ctx = ctx_r[i_ar_load_entry];
+    end else begin
+      load_operand = burst_go;
+      load_ctx = burst.ctx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_shown_r <= '0;
+    end else begin
+      read_shown_r <= '0;
+      if (i_ar_load && load_operand) begin
+        read_shown_r[load_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_ctx_read_shown = read_shown_r;
 
   // Match an R beat to the head of its ID
   assign r_known_id = int'(i_r_id) < NUM_IDS;
@@ -472,6 +510,12 @@ module abx_rdma_track
     i_ring_valid && !o_ring_ready |=> i_ring_valid && $stable(
       i_ring_req
   ));
+
+  // The output register loads this cycle's AR or an entry still waiting for its AR handshake
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_load && !i_ar_load_skid |-> alloc);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ar_load && i_ar_load_skid |-> valid_r[i_ar_load_entry]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ctx_read_shown));
 `endif
 
 endmodule

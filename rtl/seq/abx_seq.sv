@@ -28,6 +28,7 @@ module abx_seq
     input  logic                      i_vec_release_valid,
     input  logic                      i_vec_release_half,
     input  logic     [   NUM_CTX-1:0] i_ctx_abort,
+    input  logic     [   NUM_CTX-1:0] i_ctx_read_shown,
     output logic     [   NUM_CTX-1:0] o_ctx_idle,
     output logic     [   NUM_CTX-1:0] o_ctx_run,
     output logic     [   NUM_CTX-1:0] o_ctx_retry,
@@ -49,6 +50,8 @@ module abx_seq
   logic     [    NUM_CTX-1:0] pending_nxt;
   qid_t                       pending_qid_r     [NUM_CTX];
   logic     [    NUM_CTX-1:0] started_r;
+  logic     [    NUM_CTX-1:0] started_nxt;
+  logic     [    NUM_CTX-1:0] start_now;
   logic     [    NUM_CTX-1:0] passed_r;
   logic     [    NUM_CTX-1:0] abort_r;
   logic     [    NUM_CTX-1:0] failed_r;
@@ -409,6 +412,14 @@ module abx_seq
     end
   end
 
+  // A job starts with its first operand read on the memory port
+  always_comb begin
+    started_nxt = (started_r | i_ctx_read_shown) & pending_r;
+    if (take) begin
+      started_nxt[take_ctx] = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= '0;
@@ -421,17 +432,13 @@ module abx_seq
     end else begin
       abort_r   <= i_ctx_abort;
       pending_r <= pending_nxt;
-      started_r <= started_r & pending_r;
+      started_r <= started_nxt;
       passed_r  <= passed_r & pending_r;
-      if (commit_valid) begin
-        started_r[load_ctx] <= 1'b1;
-      end
       if (pass_commit_valid) begin
         passed_r[pass_commit_ctx] <= 1'b1;
       end
       if (take) begin
         pending_qid_r[take_ctx] <= grant_idx;
-        started_r[take_ctx] <= 1'b0;
         passed_r[take_ctx] <= 1'b0;
       end
     end
@@ -472,16 +479,20 @@ module abx_seq
     end
   end
 
-  // Run the budget clock from the first load, except while loaded and waiting for the array
+  // Run the budget clock from the first operand read, except while loaded and waiting for the
+  // array. The read engine's report is registered at its source and runs the clock in its own
+  // cycle, so the count starts in the cycle in which the read shows at the port.
+  assign start_now = i_ctx_read_shown & pending_r & ~started_r & ~i_ctx_abort;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= '0;
     end else begin
-      run_r <= pending_nxt & started_r & ~i_ctx_abort & (passed_r | loads_active | ~issue_ahead);
+      run_r <= pending_nxt & started_nxt & ~i_ctx_abort & (passed_r | loads_active | ~issue_ahead);
     end
   end
 
-  assign o_ctx_run  = run_r;
+  assign o_ctx_run  = run_r | start_now;
   assign o_ctx_idle = ~(buffers_held | pass_ctx_busy);
 
 `ifndef SYNTHESIS
@@ -565,6 +576,18 @@ module abx_seq
 
   // The budget clock runs only for a job this unit holds or stores
   assert property (o_ctx_run != '0 |-> (o_ctx_run & ~pending_r) == '0);
+
+  // Operand reads belong to jobs this unit holds, one a cycle, never to a job being taken
+  assert property ($onehot0(i_ctx_read_shown));
+  assert property ((i_ctx_read_shown & ~pending_r) == '0);
+  assert property (take |-> !i_ctx_read_shown[take_ctx]);
+
+  // The budget clock never runs for a job before its first operand read has shown
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_run_check
+    assert property (o_ctx_run[ctx] |-> started_r[ctx] || i_ctx_read_shown[ctx]);
+    assert property ($rose(started_r[ctx]) |-> $past(i_ctx_read_shown[ctx]));
+    assert property (start_now[ctx] |-> loads_active[ctx]);
+  end
 `endif
 
 endmodule

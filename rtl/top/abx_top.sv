@@ -113,6 +113,7 @@ module abx_top
   logic      [NUM_CTX-1:0]          ctx_abort;
   logic      [NUM_CTX-1:0]          ctx_release;
   logic      [NUM_CTX-1:0]          ctx_run;
+  logic      [NUM_CTX-1:0]          ctx_read_shown;
   logic      [NUM_CTX-1:0]          ctx_retry;
   logic      [NUM_CTX-1:0]          ring_ctx_idle;
   logic      [NUM_CTX-1:0]          seq_ctx_idle;
@@ -452,6 +453,7 @@ module abx_top
     .i_vec_release_valid(vec_release_valid),
     .i_vec_release_half (vec_release_half),
     .i_ctx_abort        (ctx_abort),
+    .i_ctx_read_shown   (ctx_read_shown),
     .o_ctx_idle         (seq_ctx_idle),
     .o_ctx_run          (ctx_run),
     .o_ctx_retry        (ctx_retry),
@@ -502,6 +504,7 @@ module abx_top
     .o_err              (rdma_err),
     .o_q_busy           (q_rd_busy),
     .o_ctx_idle         (rdma_ctx_idle),
+    .o_ctx_read_shown   (ctx_read_shown),
     .o_stray            (rdma_stray),
     .o_stray_id         (rdma_stray_id)
   );
@@ -687,5 +690,29 @@ module abx_top
     .o_err_valid        (post_err_valid),
     .o_err              (post_err)
   );
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // Note each context's first operand read on the memory port since its allocation
+  logic [NUM_CTX-1:0] read_seen_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_seen_r <= '0;
+    end else begin
+      read_seen_r <= (read_seen_r | ctx_read_shown) & ~ctx_release;
+    end
+  end
+
+  // An operand read shows at the port for a busy context only
+  assert property (ctx_read_shown != '0 |->
+    o_m_axi_arvalid && int'(o_m_axi_arid) >= OPERAND_ID_BASE);
+  assert property ((ctx_read_shown & ~ctx_busy) == '0);
+
+  // The budget clock never runs for a context before its first operand read
+  assert property ((ctx_run & ~(read_seen_r | ctx_read_shown)) == '0);
+`endif
 
 endmodule

@@ -93,6 +93,7 @@ module tb_rdma;
   job_err_t                         err;
   logic            [        NQ-1:0] q_busy;
   logic            [   NUM_CTX-1:0] ctx_idle;
+  logic            [   NUM_CTX-1:0] ctx_read_shown;
   logic                             stray;
 
   // Testbench state
@@ -122,6 +123,11 @@ module tb_rdma;
   bit                               ctx_blocked          [      NUM_CTX];
   bit                               q_blocked            [           NQ];
   int                               model_q_out_d        [           NQ];
+  bit                               ar_wait_prev = 1'b0;
+  int                               reads_checked = 0;
+  int                               reads_shown          [      NUM_CTX];
+  longint                           first_ar_cycle       [      NUM_CTX];
+  longint                           first_shown_cycle    [      NUM_CTX];
 
   abx_rdma u_dut (
       .i_clk           (clk),
@@ -161,6 +167,7 @@ module tb_rdma;
       .o_err           (err),
       .o_q_busy        (q_busy),
       .o_ctx_idle      (ctx_idle),
+      .o_ctx_read_shown(ctx_read_shown),
       .o_stray         (stray)
   );
 
@@ -534,6 +541,72 @@ module tb_rdma;
     end
   end
 
+  // Whether an AR address falls in the lines of one of a load's rows
+  function automatic bit load_covers(load_t l, longint unsigned addr);
+    for (int r = 0; r < l.rows; r++) begin
+      longint unsigned start;
+      start = l.addr + longint'(r) * l.stride;
+      if (addr >= (start & ~longint'(LB - 1)) && addr < start + longint'(l.row_bytes)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check the operand read report against each AR in the first cycle it shows. A read of a
+  // live load must be reported for its context in that cycle, and a report needs such a read,
+  // or one of a load killed in the last three cycles.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_wait_prev = 1'b0;
+    end else begin
+      bit fresh;
+      int live_ctx;
+      bit mixed;
+      bit killed_any;
+      bit owner_ok[NUM_CTX];
+      fresh = arvalid && !ar_wait_prev && int'(arid) >= NQ;
+      if (!$onehot0(ctx_read_shown)) fail($sformatf("reads of contexts %b reported", ctx_read_shown));
+      if (ctx_read_shown != '0 && !fresh) fail("operand read reported without a new operand AR");
+      if (fresh) begin
+        live_ctx = -1;
+        mixed = 1'b0;
+        killed_any = 1'b0;
+        for (int c = 0; c < NUM_CTX; c++) owner_ok[c] = 1'b0;
+        foreach (loads[id]) begin
+          if (loads[id].qid != int'(arid) - NQ || !loads[id].accepted) continue;
+          if (loads[id].done && !loads[id].killed) continue;
+          if (!load_covers(loads[id], araddr)) continue;
+          if (loads[id].killed) begin
+            killed_any = 1'b1;
+            if (loads[id].kill_cycle >= cycle - 3) owner_ok[loads[id].ctx] = 1'b1;
+          end else begin
+            owner_ok[loads[id].ctx] = 1'b1;
+            if (live_ctx >= 0 && live_ctx != loads[id].ctx) mixed = 1'b1;
+            live_ctx = loads[id].ctx;
+          end
+        end
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (ctx_read_shown[c] && !owner_ok[c]) begin
+            fail($sformatf("read of context %0d reported for AR %h of no live load", c, araddr));
+          end
+        end
+        if (live_ctx >= 0 && !mixed && !killed_any) begin
+          reads_checked++;
+          if (!ctx_read_shown[live_ctx]) begin
+            fail($sformatf("AR %h of context %0d shows without its read report", araddr, live_ctx));
+          end
+          if (first_ar_cycle[live_ctx] < 0) first_ar_cycle[live_ctx] = cycle;
+        end
+      end
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_read_shown[c]) begin
+          reads_shown[c]++;
+          if (first_shown_cycle[c] < 0) first_shown_cycle[c] = cycle;
+        end
+      end
+      ar_wait_prev = arvalid && !arready;
+    end
+  end
+
   // Wait until every load and ring read is finished
   task automatic drain(input int limit);
     int waited;
@@ -626,6 +699,11 @@ module tb_rdma;
     for (int q = 0; q < NQ; q++) model_q_out_d[q] = 0;
     for (int q = 0; q < NQ; q++) q_blocked[q] = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) ctx_blocked[c] = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      reads_shown[c] = 0;
+      first_ar_cycle[c] = -1;
+      first_shown_cycle[c] = -1;
+    end
     void'($urandom(32'd20261220));
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -634,6 +712,11 @@ module tb_rdma;
 
     run_tests();
 
+    $display("rdma: %0d operand reads checked against their report", reads_checked);
+    if (reads_checked == 0) begin
+      $display("FAIL no operand read was checked against its report");
+      failed++;
+    end
     $display("rdma: %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -611,6 +611,79 @@ task automatic test_walker_abort();
   end_test("walker_abort", start_errors);
 endtask
 
+// Operand reads are reported in the cycle they first show at the port, never for a job that
+// was stopped while its read waited for the AR handshake
+task automatic test_read_report();
+  int start_errors;
+  int id;
+  int c_stale;
+  start_errors = errors;
+  begin_test("read_report");
+
+  // First read of a context behind ring reads, with the AR ready low 70 % of cycles
+  set_mem(30, 100, 20, 60);
+  sp_ready_pct = 100;
+  for (int round = 0; round < 8; round++) begin
+    int c;
+    int q;
+    c = round % NUM_CTX;
+    q = round % NQ;
+    first_ar_cycle[c] = -1;
+    first_shown_cycle[c] = -1;
+    for (int i = 0; i < 4; i++) submit_ring((q + 1) % NQ, rand_addr() & ~64'h3F);
+    repeat ($urandom_range(0, 6)) @(posedge clk);
+    submit_load(q, c, rand_addr() + longint'($urandom_range(LB - 1)), 64'd4096,
+                $urandom_range(1, 4 * LB), $urandom_range(1, 4), 0, id);
+    drain(20000);
+    settle(2000);
+    $display("  context %0d: first operand AR shows at cycle %0d, its read is reported at cycle %0d",
+             c, first_ar_cycle[c], first_shown_cycle[c]);
+    if (first_ar_cycle[c] < 0 || first_shown_cycle[c] != first_ar_cycle[c]) begin
+      fail($sformatf("context %0d read reported %0d cycles after its AR showed", c,
+                     first_shown_cycle[c] - first_ar_cycle[c]));
+    end
+  end
+
+  // Fill the AR output register and its skid entry while the AR ready is low: the read of
+  // context 0 shows, the read of context 1 waits behind it
+  set_mem(0, 100, 20, 60);
+  repeat (4) @(posedge clk);
+  c_stale = 1;
+  submit_load(0, 0, rand_addr(), 64'd4096, LB, 1, 0, id);
+  repeat (20) @(posedge clk);
+  submit_load(1, c_stale, rand_addr(), 64'd4096, LB, 1, 0, id);
+  repeat (40) @(posedge clk);
+  if (!arvalid) fail("no AR waits at the port");
+
+  // Stop and release context 1, then give it a new job on another queue
+  @(negedge clk);
+  ctx_abort[c_stale] <= 1'b1;
+  ctx_blocked[c_stale] = 1'b1;
+  mark_ctx_killed(c_stale);
+  expect_killed_done("read report");
+  wait_ctx_idle(c_stale, 200);
+  @(negedge clk);
+  ctx_abort[c_stale] <= 1'b0;
+  ctx_blocked[c_stale] = 1'b0;
+  reads_shown[c_stale] = 0;
+  first_ar_cycle[c_stale] = -1;
+  first_shown_cycle[c_stale] = -1;
+  submit_load(2, c_stale, rand_addr(), 64'd4096, LB, 1, 0, id);
+  repeat (20) @(posedge clk);
+
+  // The stopped job's read shows first and is not reported, the new job's read is
+  set_mem(100, 100, 20, 60);
+  drain(20000);
+  settle(2000);
+  if (reads_shown[c_stale] != 1 || first_shown_cycle[c_stale] != first_ar_cycle[c_stale]) begin
+    fail($sformatf("context %0d: %0d reads reported, the first at cycle %0d for its AR at cycle %0d",
+                   c_stale, reads_shown[c_stale], first_shown_cycle[c_stale],
+                   first_ar_cycle[c_stale]));
+  end
+  check_quiet();
+  end_test("read_report", start_errors);
+endtask
+
 task automatic run_tests();
   test_ring();
   test_realign();
@@ -619,6 +692,7 @@ task automatic run_tests();
   test_read_errors();
   test_abort();
   test_walker_abort();
+  test_read_report();
   test_queue_kill();
   test_dead_fill();
   test_stray();

@@ -47,6 +47,7 @@ module tb_seq;
   logic                      vec_release_valid;
   logic                      vec_release_half;
   logic     [   NUM_CTX-1:0] ctx_abort;
+  logic     [   NUM_CTX-1:0] ctx_read_shown;
   logic     [   NUM_CTX-1:0] ctx_idle;
   logic     [   NUM_CTX-1:0] ctx_run;
   logic     [   NUM_CTX-1:0] ctx_retry;
@@ -77,6 +78,7 @@ module tb_seq;
       .i_vec_release_valid(vec_release_valid),
       .i_vec_release_half (vec_release_half),
       .i_ctx_abort        (ctx_abort),
+      .i_ctx_read_shown   (ctx_read_shown),
       .o_ctx_idle         (ctx_idle),
       .o_ctx_run          (ctx_run),
       .o_ctx_retry        (ctx_retry),
@@ -107,6 +109,8 @@ module tb_seq;
     int alloc_s = -1;
     int take_s = -1;
     int first_req_s = -1;
+    int first_read_s = -1;
+    int run_start_s = -1;
     int stored_s = -1;
     int release_s = -1;
     int abort_s = -1;
@@ -198,6 +202,8 @@ module tb_seq;
     bit bad;
   } pass_event_t;
   ld_event_t ld_events[$];
+  ld_event_t ar_events[$];
+  int ar_shown_s[int];
   pass_event_t pass_events[$];
 
   // Test knobs
@@ -257,6 +263,7 @@ module tb_seq;
   int releases_total;
   int errs_total;
   int aborts_total;
+  int reads_after_abort;
 
   // Report a failed check
   function automatic void fail(string msg);
@@ -880,15 +887,48 @@ module tb_seq;
       end
     end
 
-    // Read engine
+    // Read engine: the first read of each accepted load shows at the port, one read a cycle
     ld_ready = perf_mode ? 1'b1 : chance(p_ld_ready);
+    ctx_read_shown = '0;
+    begin
+      int pick;
+      pick = -1;
+      foreach (ar_events[i]) begin
+        if (ar_events[i].due <= sample && (pick < 0 || ar_events[i].due < ar_events[pick].due)) begin
+          pick = i;
+        end
+      end
+      if (pick >= 0 && (perf_mode || chance(70))) begin
+        int tag;
+        int ctx;
+        Job job;
+        tag = ar_events[pick].tag;
+        ar_events.delete(pick);
+        job = ld_by_tag[tag];
+        ctx = job.ctx;
+        ar_shown_s[tag] = sample;
+
+        // Reads of a stopped job still show for two cycles after its abort
+        if (!ctx_abort[ctx] || sample <= abort_since[ctx] + 2) begin
+          ctx_read_shown[ctx] = 1'b1;
+          if (ctx_abort[ctx]) reads_after_abort++;
+          if (job.first_read_s < 0 && !ctx_abort[ctx]) job.first_read_s = sample;
+          if ($test$plusargs("trace")) $display("s=%0d read of tag %0d shows", sample, tag);
+        end
+      end
+    end
+
+    // Read engine: a load completes once its first read has shown
     ld_done_valid = 1'b0;
     ld_done_tag = '0;
     begin
       int pick;
       pick = -1;
       foreach (ld_events[i]) begin
-        if (ld_events[i].due <= sample && (pick < 0 || chance(30))) pick = i;
+        if (ld_events[i].due <= sample && ar_shown_s.exists(ld_events[i].tag) &&
+            ar_shown_s[ld_events[i].tag] < sample && (pick < 0 || chance(30))) begin
+          pick = i;
+        end
       end
       if (pick >= 0) begin
         int tag;
@@ -902,6 +942,7 @@ module tb_seq;
         region_state[ld_kind_by_tag[tag]][ld_half_by_tag[tag]] = 2;
         job.ld_done++;
         ld_by_tag.delete(tag);
+        ar_shown_s.delete(tag);
       end
     end
 
@@ -1072,6 +1113,14 @@ module tb_seq;
           abort_since[ctx] = sample;
           err_abort_due[ctx] = -1;
           abort_job(job);
+
+          // Let a read of the job that was on its way show just after the abort
+          foreach (ar_events[i]) begin
+            if (ld_by_tag[ar_events[i].tag] == job && chance(50)) begin
+              ar_events[i].due = sample + 1;
+              break;
+            end
+          end
         end
       end else if (release_due[ctx] >= 0 && release_due[ctx] <= sample) begin
         // Release an aborted context
@@ -1149,14 +1198,19 @@ module tb_seq;
     if (ld_accept) begin
       int lines;
       int lat;
+      int shown;
       lines = int'(ld.rows) * (ceil_div(int'(ld.row_bytes), LB) + 1);
       if (perf_mode) begin
+        // Reads go out after those of earlier loads
+        shown = (rd_busy_until > sample ? rd_busy_until : sample) + 1;
         rd_busy_until = (rd_busy_until > sample ? rd_busy_until : sample) + lines * 10 / 9;
         lat = rd_busy_until - sample + 250;
       end else begin
         lat = rand_range(ld_lat_min, ld_lat_max);
+        shown = sample + rand_range(1, lat);
       end
       ld_events.push_back('{due: sample + lat, tag: int'(ld.tag)});
+      ar_events.push_back('{due: shown, tag: int'(ld.tag)});
     end
     prev_ld_valid = ld_valid;
     prev_ld_accept = ld_accept;
@@ -1258,6 +1312,7 @@ module tb_seq;
       bit held;
       bit pending;
       bit started;
+      bit first_now;
       job  = ctx_job[ctx];
       held = job != null && job.taken && !job.released && job.take_s < sample;
 
@@ -1277,9 +1332,17 @@ module tb_seq;
         fail($sformatf("context %0d busy without a job", ctx));
       end
 
-      // Budget clock, registered from the previous cycle
-      if (!psa_prev[ctx] && ctx_run[ctx])
-        fail($sformatf("context %0d runs before its first load", ctx));
+      // Budget clock, from the first operand read in its own cycle, then registered from the
+      // previous cycle
+      pending = job != null && job.taken && !(job.stored_s >= 0 && job.stored_s <= sample) &&
+          !(job.release_s >= 0 && job.release_s <= sample);
+      first_now = pending && job.first_read_s == sample && !ctx_abort[ctx];
+      if (!psa_prev[ctx] && !first_now && ctx_run[ctx])
+        fail($sformatf("context %0d runs before its first operand read", ctx));
+      if (first_now && !ctx_run[ctx]) begin
+        fail($sformatf("context %0d does not run in the cycle of its first operand read", ctx));
+      end
+      if (ctx_run[ctx] && job != null && job.run_start_s < 0) job.run_start_s = sample;
       if (psa_prev[ctx] && busy_prev[ctx] && !ctx_run[ctx]) begin
         fail($sformatf("context %0d paused with work of its own", ctx));
       end
@@ -1290,9 +1353,7 @@ module tb_seq;
       end
       if (ctx_run[ctx] && job != null) job.run_cycles++;
 
-      pending = job != null && job.taken && !(job.stored_s >= 0 && job.stored_s <= sample) &&
-          !(job.release_s >= 0 && job.release_s <= sample);
-      started = job != null && job.first_req_s >= 0;
+      started = job != null && job.first_read_s >= 0;
       psa_prev[ctx] = pending && started && !ctx_abort[ctx];
       busy_prev[ctx] = job != null && (job.ld_present != job.ld_done_snap || job.pass_present > 0);
       other_prev[ctx] = 1'b0;
@@ -1567,6 +1628,7 @@ module tb_seq;
     stored_valid = 1'b0;
     stored_ctx = '0;
     ctx_abort = '0;
+    ctx_read_shown = '0;
 
     // Reset
     rst_n = 1'b0;
@@ -1590,6 +1652,7 @@ module tb_seq;
     // Let the design settle with no traffic
     disp_valid = '0;
     ld_done_valid = 1'b0;
+    ctx_read_shown = '0;
     pass_done_valid = 1'b0;
     stored_valid = 1'b0;
     repeat (20) @(negedge clk);
@@ -1605,6 +1668,20 @@ module tb_seq;
         sample, retries_total, errs_total, aborts_total, pauses_seen);
     $display("tb_seq: %0d retries of a tile inside its band, %0d vector halves released",
              mid_band_retries, releases_total);
+    begin
+      int reading;
+      int on_time;
+      reading = 0;
+      on_time = 0;
+      foreach (jobs[i]) begin
+        if (jobs[i].first_read_s >= 0) begin
+          reading++;
+          if (jobs[i].run_start_s == jobs[i].first_read_s) on_time++;
+        end
+      end
+      $display("tb_seq: budget clock started in the cycle of the first operand read for %0d of %0d jobs, %0d reads shown after an abort",
+               on_time, reading, reads_after_abort);
+    end
     if (test_name == "retry" && mid_band_retries == 0) fail("no retry of a tile inside its band");
     if (test_name == "vector" && releases_total == 0) fail("no vector half released");
     if (test_name == "perf_gemm") begin
