@@ -237,7 +237,7 @@ module abx_spad
   // Drive the ports
   for (genvar port = 0; port < SP_PORTS; port++) begin : g_out
     assign o_req_ready[port]     = ready[port] && i_rst_n;
-    assign o_rsp_valid[port]     = rsp_valid[port];
+    assign o_rsp_valid[port]     = rsp_valid[port] && i_rst_n;
     assign o_rsp[port].rdata     = rsp_data[port];
     assign o_rsp[port].corrected = rsp_corrected[port] != '0;
     assign o_rsp[port].poison    = rsp_uncorrectable[port] != '0;

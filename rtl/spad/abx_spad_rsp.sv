@@ -131,8 +131,10 @@ module abx_spad_rsp
     end
   end
 
-  // Hide stale valid bits before the first reset edge
-  assign o_valid         = rsp_valid_r && i_rst_n;
+  // Leave the valid ungated here and gate it at the scratchpad's ports. A gate
+  // here put the reset input at the head of the scrubber's path into the bank
+  // arbiter's ready and on into the feeder, which missed the clock.
+  assign o_valid         = rsp_valid_r;
   assign o_addr          = rsp_addr_r;
   assign o_data          = rsp_data_r;
   assign o_corrected     = rsp_corrected_r;
