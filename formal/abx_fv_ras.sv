@@ -148,6 +148,8 @@ module abx_fv_ras
   logic [UNITS-1:0][NC-1:0]   sticky_r;
   logic [NC-1:0]              stored_sent_r;
   logic [NQ-1:0]              fault_sent_r;
+  logic                       fault_valid_r;
+  q_err_t                     fault_r;
   ctx_t [NQ-1:0][RECS-1:0]    rec_ctx_r;
   logic [NQ-1:0][RECS-1:0]    rec_final_r;
   logic [NQ-1:0][REC_W-1:0]   rec_rd_r;
@@ -162,6 +164,7 @@ module abx_fv_ras
   logic [NC-1:0]              err_prev_r;
   logic [NQ-1:0]              quiet_prev_r;
   logic [NQ-1:0]              owned_prev_r;
+  logic [NQ-1:0]              arrive_prev_r;
 
   logic alloc_fire;
   logic [NQ-1:0] owned;
@@ -227,8 +230,9 @@ module abx_fv_ras
       !stored_sent_r[ch.stored_ctx];
   assign stored_ctx = ch.stored_ctx;
 
-  // The ring raises one fault per queue until the queue is cleared, and none while the
-  // queue resets, because a reset ends only with no read of the queue outstanding
+  // The ring raises one fault per queue until the queue is cleared. It loads its fault
+  // register only while the queue is not stopped, so a fault can arrive in the first cycle
+  // of a reset, with the ring idle.
   always_comb begin
     fault_pick = '0;
     for (int q = NQ - 1; q >= 0; q--) begin
@@ -237,15 +241,10 @@ module abx_fv_ras
         fault_pick[q] = 1'b1;
       end
     end
-    ring_qerr_valid = fault_pick != '0;
-    ring_qerr = '0;
-    for (int q = 0; q < NQ; q++) begin
-      if (fault_pick[q]) begin
-        ring_qerr.qid = qid_t'(q);
-      end
-    end
-    ring_qerr.code = ch.ring_fault_code ? LOG_RING_CORRUPT : LOG_RING_READ_ERROR;
   end
+
+  assign ring_qerr_valid = fault_valid_r;
+  assign ring_qerr = fault_r;
 
   // Completion unit: records kept per queue in acceptance order. A return takes the run of
   // finished records at the head, as one used.idx write does. A dropped return takes the
@@ -273,9 +272,12 @@ module abx_fv_ras
     end
   end
 
-  // Status write errors, used-ring errors, dropped returns
+  // Status write errors, used-ring errors, dropped returns, from the cycle after the first
+  // one out of reset, as they leave a register
+  logic cmpl_run_r;
+
   always_comb begin
-    cmpl_qerr_valid = &ch.cmpl_err_go;
+    cmpl_qerr_valid = (&ch.cmpl_err_go) && cmpl_run_r;
     cmpl_qerr = '0;
     cmpl_qerr.qid = ch.cmpl_err_qid;
     case (ch.cmpl_err_code)
@@ -288,6 +290,17 @@ module abx_fv_ras
       cmpl_qerr_valid = 1'b0;
     end
     drop_fire = cmpl_qerr_valid && cmpl_qerr.code == LOG_NOT_RETURNED;
+  end
+
+  // Queue faults arriving at the log
+  logic [NQ-1:0] ring_arrive;
+  logic [NQ-1:0] arrive;
+
+  always_comb begin
+    for (int q = 0; q < NQ; q++) begin
+      ring_arrive[q] = ring_qerr_valid && ring_qerr.qid == qid_t'(q);
+      arrive[q] = ring_arrive[q] || (cmpl_qerr_valid && cmpl_qerr.qid == qid_t'(q));
+    end
   end
 
   // Records of a queue: one per busy context, then finished ones until returned
@@ -314,6 +327,9 @@ module abx_fv_ras
       sticky_r <= '0;
       stored_sent_r <= '0;
       fault_sent_r <= '0;
+      fault_valid_r <= 1'b0;
+      fault_r <= '0;
+      cmpl_run_r <= 1'b0;
       rec_ctx_r <= '0;
       rec_final_r <= '0;
       rec_rd_r <= '0;
@@ -326,10 +342,20 @@ module abx_fv_ras
       err_prev_r <= '0;
       quiet_prev_r <= '0;
       owned_prev_r <= '0;
+      arrive_prev_r <= '0;
     end else begin
       if (&ch.quiesce_go) begin
         quiesce_r <= !quiesce_r;
       end
+      cmpl_run_r <= 1'b1;
+      fault_valid_r <= fault_pick != '0;
+      fault_r <= '0;
+      for (int q = 0; q < NQ; q++) begin
+        if (fault_pick[q]) begin
+          fault_r.qid <= qid_t'(q);
+        end
+      end
+      fault_r.code <= ch.ring_fault_code ? LOG_RING_CORRUPT : LOG_RING_READ_ERROR;
       for (int q = 0; q < NQ; q++) begin
         if (&ch.enable_go[q]) begin
           enable_r[q] <= !enable_r[q];
@@ -399,6 +425,7 @@ module abx_fv_ras
       err_prev_r <= err_now;
       quiet_prev_r <= quiet;
       owned_prev_r <= owned;
+      arrive_prev_r <= arrive;
     end
   end
 
@@ -411,6 +438,7 @@ module abx_fv_ras
   logic [NC-1:0] abort_queue;
   logic [NQ-1:0] clear_quiet;
   logic [NQ-1:0] clear_reset;
+  logic [NQ-1:0] clear_fault;
 
   always_comb begin
     final_one = final_valid == (ctx_release != '0) &&
@@ -432,6 +460,7 @@ module abx_fv_ras
     for (int q = 0; q < NQ; q++) begin
       clear_quiet[q] = !q_clear[q] || (quiet_prev_r[q] && !owned_prev_r[q] && !owned[q]);
       clear_reset[q] = !q_clear[q] || resetting_r[q];
+      clear_fault[q] = !q_clear[q] || !arrive_prev_r[q];
     end
   end
 
@@ -472,7 +501,9 @@ module abx_fv_ras
       if (!init_r && i_rst_n) begin
         a_clear_quiet : assert (clear_quiet[q]);
         a_clear_reset : assert (clear_reset[q]);
+        a_clear_fault : assert (clear_fault[q]);
         c_reset_done : cover (q_clear[q] && owned_prev_r != '0);
+        c_fault_in_reset : cover (ring_arrive[q] && q_stop[q] && quiet[q]);
       end
     end
   end
@@ -507,8 +538,12 @@ module abx_fv_ras
     assert property (q_clear[q] |-> quiet_prev_r[q] && !owned_prev_r[q] && !owned[q]);
     a_clear_reset :
     assert property (q_clear[q] |-> resetting_r[q]);
+    a_clear_fault :
+    assert property (q_clear[q] |-> !arrive_prev_r[q]);
     c_reset_done :
     cover property (q_clear[q] && owned_prev_r != '0);
+    c_fault_in_reset :
+    cover property (ring_arrive[q] && q_stop[q] && quiet[q]);
   end
 
   // Count the events a random run reached

@@ -318,10 +318,16 @@ module abx_ras_log
 
   assign o_last_error = last_error_r;
 
-  // Nothing of the queue is waiting on its way to the log
+  // Nothing of the queue is waiting on its way to the log. A queue fault counts from the
+  // cycle it arrives, because its source can show the queue idle in that same cycle.
+  logic [NUM_QUEUES-1:0] ring_fault_arrive;
+  logic [NUM_QUEUES-1:0] cmpl_fault_arrive;
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_drained
+    assign ring_fault_arrive[q] = i_ring_qerr_valid && i_ring_qerr.qid == qid_t'(q);
+    assign cmpl_fault_arrive[q] = i_cmpl_qerr_valid && i_cmpl_qerr.qid == qid_t'(q);
     assign o_drained[q] = count_r[q] == '0 && !(job_valid_r && job_qid_r == qid_t'(q)) &&
-        !ring_fault_valid && !cmpl_fault_valid &&
+        !ring_fault_arrive[q] && !cmpl_fault_arrive[q] && !ring_fault_valid && !cmpl_fault_valid &&
         !(out_valid_r && out_r.qid == qid_t'(q));
   end
 
@@ -382,6 +388,38 @@ module abx_ras_log
   // A reset ends only after its queue's ring fault has left for the register log
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fault_check
     assert property (i_clear[q] |-> ring_fault_seen_r[q] == ring_fault_logged_r[q]);
+  end
+
+  // Count the queue faults of each queue from their arrival until they leave for the log
+  localparam int unsigned PEND_W = $clog2(RING_FAULT_DEPTH + CMPL_FAULT_DEPTH + 2);
+
+  logic out_fault_r;
+  logic out_fault_left;
+  logic [NUM_QUEUES-1:0][PEND_W-1:0] fault_pend_r;
+
+  assign out_fault_left = o_log_valid && i_log_ready && out_fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_fault_r  <= 1'b0;
+      fault_pend_r <= '0;
+    end else begin
+      if (load) begin
+        out_fault_r <= ring_fault_take || cmpl_fault_take;
+      end
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        fault_pend_r[q] <= fault_pend_r[q] + PEND_W'(ring_fault_arrive[q]) +
+            PEND_W'(cmpl_fault_arrive[q]) - PEND_W'(out_fault_left && o_log.qid == qid_t'(q));
+      end
+    end
+  end
+
+  // A queue with a fault arriving or on its way to the log is not drained, so its reset
+  // ends only after every such fault has left for the register log
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_drain_check
+    assert property (o_drained[q] |-> fault_pend_r[q] == '0 && !ring_fault_arrive[q] &&
+                     !cmpl_fault_arrive[q]);
+    assert property (i_clear[q] |-> fault_pend_r[q] == '0);
   end
 `endif
 

@@ -897,3 +897,105 @@ task automatic test_two_faulted_queues();
   check_job_log(qb);
   end_test();
 endtask
+
+// Count the log entries that match one queue event
+function automatic int logged_count(q_err_t e);
+  int n = 0;
+  foreach (log_seen[k]) begin
+    if (log_seen[k].qid == e.qid && log_seen[k].code == e.code && log_seen[k].addr == e.addr) n++;
+  end
+  return n;
+endfunction
+
+// Raise a queue fault and request the queue's reset offset cycles after it. The reset must
+// end only once every fault that entered before it ended has been taken by the log, and a
+// later fault must fault the queue and be logged once.
+task automatic fault_meets_reset_case(int q, int offset, bit from_cmpl, logic [7:0] code,
+                                      int unsigned stall = 0);
+  q_err_t e;
+  q_err_t later;
+  longint unsigned raise_at;
+  longint unsigned clear_at;
+  int waited = 0;
+  string source = from_cmpl ? "completion" : "ring";
+  string tag = $sformatf("queue %0d, %s fault %02h, reset at %0d", q, source, code, offset);
+  enable_queue(q);
+  step(3);
+  log_seen.delete();
+  e = '{qid: qid_t'(q), head: 16'h0, code: code, addr: 64'h7000 + 64'(q * 64 + offset + 4)};
+  raise_at = cycle + 8;
+  fault_event[q] = e;
+  fault_from_cmpl[q] = from_cmpl;
+  fault_raised[q] = 0;
+  fault_at[q] = raise_at;
+  reset_at[q] = longint'(raise_at) + offset;
+  if (stall != 0) log_ready_pct = 0;
+
+  // Wait for the reset to end, and release a held log when its time is up
+  while (!q_clear[q] && waited < 300) begin
+    step();
+    waited++;
+    if (stall != 0 && cycle >= raise_at + stall) log_ready_pct = 100;
+  end
+  clear_at = cycle;
+  check(q_clear[q], $sformatf("%s: the reset ends", tag));
+  check(!from_cmpl || fault_raised[q], $sformatf("%s: the fault is raised", tag));
+  if (fault_raised[q] && raise_at < clear_at) begin
+    check(logged_count(e) == 1, $sformatf(
+          "%s: a fault that arrived %0d cycles before the reset ended is logged before it",
+          tag,
+          clear_at - raise_at
+          ));
+  end
+  if (stall != 0 && fault_raised[q]) begin
+    check(clear_at > raise_at + stall, $sformatf(
+          "%s: the reset waits for the held log (ended after %0d cycles, log held %0d)",
+          tag,
+          clear_at - raise_at,
+          stall
+          ));
+  end
+  step();
+  check(q_status[q].reset_done && q_status[q].state == QS_DISABLED && q_status[q].last_error == 0,
+        $sformatf("%s: reset done, disabled, LAST_ERROR clear", tag));
+  step(10);
+  check(logged_count(e) == (fault_raised[q] ? 1 : 0), $sformatf(
+        "%s: logged %0d times", tag, logged_count(e)));
+
+  // A later fault of the queue faults it again and is logged once
+  enable_queue(q);
+  step(2);
+  later = '{qid: qid_t'(q), head: 16'h0, code: LOG_RING_CORRUPT, addr: 64'h7F00 + 64'(q)};
+  fault_event[q] = later;
+  fault_from_cmpl[q] = 0;
+  fault_raised[q] = 0;
+  fault_at[q] = cycle + 3;
+  step(8);
+  check(q_status[q].state == QS_NEEDS_RESET && q_status[q].last_error == LOG_RING_CORRUPT,
+        $sformatf("%s: the next fault puts the queue into needs-reset", tag));
+  check(logged_count(later) == 1, $sformatf("%s: the next fault is logged once", tag));
+  request_reset(q);
+  wait_clear(q, 200, clear_at);
+  step(2);
+endtask
+
+// A queue fault enters the log in the cycle the reset finds its queue drained, and around it
+task automatic test_fault_meets_reset();
+  begin_test("fault_meets_reset");
+  block_reset();
+
+  // Ring read error with the reset request a cycle before the event, on every queue
+  for (int q = 0; q < NQ; q++) fault_meets_reset_case(q, -1, 0, LOG_RING_READ_ERROR);
+
+  // Reset from four cycles before the event to twelve after, from either source
+  for (int offset = -4; offset <= 12; offset++) begin
+    fault_meets_reset_case(0, offset, 0, LOG_RING_READ_ERROR);
+    fault_meets_reset_case(0, offset, 1, LOG_RING_WRITE_ERROR);
+    fault_meets_reset_case(0, offset, 1, 8'(ST_WRITE_ERROR));
+  end
+
+  // The same meeting behind a stalled log
+  fault_meets_reset_case(NQ - 1, -1, 0, LOG_RING_READ_ERROR, 40);
+  fault_meets_reset_case(NQ - 1, -1, 1, LOG_RING_WRITE_ERROR, 40);
+  end_test();
+endtask

@@ -267,6 +267,17 @@ module tb_ras;
   bit release_seen[NC];
   status_e own_code[NC];
 
+  // Queue events at set cycles. The source of a scheduled fault stays busy until its event,
+  // as a read waits for its error response, and the ring raises no fault for a queue that
+  // was stopped in the cycle before, because its fault register is loaded a cycle ahead.
+  longint unsigned fault_at[NQ];
+  bit fault_from_cmpl[NQ];
+  q_err_t fault_event[NQ];
+  bit fault_raised[NQ];
+  longint unsigned reset_at[NQ];
+  bit reset_pulse[NQ];
+  bit stop_prev[NQ];
+
   // Log consumer
   err_log_t log_seen[$];
   int unsigned log_ready_pct = 100;
@@ -405,6 +416,32 @@ module tb_ras;
       inj_cmpl_qerr = 0;
     end
 
+    // Scheduled resets and queue faults
+    for (int q = 0; q < NQ; q++) begin
+      if (reset_pulse[q]) begin
+        q_reset_req[q] = 1'b0;
+        reset_pulse[q] = 0;
+      end
+      if (reset_at[q] != 0 && reset_at[q] == cycle) begin
+        q_cfg[q].enable = 1'b0;
+        q_reset_req[q] = 1'b1;
+        reset_pulse[q] = 1;
+        reset_at[q] = 0;
+      end
+      if (fault_at[q] != 0 && fault_at[q] == cycle) begin
+        fault_at[q] = 0;
+        if (fault_from_cmpl[q]) begin
+          cmpl_qerr_valid = 1'b1;
+          cmpl_qerr = fault_event[q];
+          fault_raised[q] = 1;
+        end else if (!stop_prev[q]) begin
+          ring_qerr_valid = 1'b1;
+          ring_qerr = fault_event[q];
+          fault_raised[q] = 1;
+        end
+      end
+    end
+
     for (int c = 0; c < NC; c++) begin
       int q = int'(job[c].qid);
 
@@ -535,7 +572,7 @@ module tb_ras;
       for (int c = 0; c < NC; c++) begin
         if (ctx_busy[c] && int'(job[c].qid) == q && !unit_idle[U_RING][c]) walking = 1;
       end
-      q_ring_idle[q] = !walking && !ring_polling[q];
+      q_ring_idle[q] = !walking && !ring_polling[q] && !(fault_at[q] != 0 && !fault_from_cmpl[q]);
     end
 
     // Completion: return finalised heads in order after a write round. After a used-ring
@@ -602,8 +639,10 @@ module tb_ras;
           q_done_count[q] = 3'd1;
         end
       end
-      q_cmpl_idle[q] = cmpl_write_until[q] == 0 && records[q].size() == 0;
+      q_cmpl_idle[q] = cmpl_write_until[q] == 0 && records[q].size() == 0 &&
+          !(fault_at[q] != 0 && fault_from_cmpl[q]);
     end
+    for (int q = 0; q < NQ; q++) stop_prev[q] = q_stop[q];
 
     log_ready = $urandom_range(1, 100) <= log_ready_pct;
     observe_log();
@@ -683,6 +722,11 @@ module tb_ras;
       dropping[q] = 0;
       ring_polling[q] = 0;
       last_response[q] = 0;
+      fault_at[q] = 0;
+      fault_raised[q] = 0;
+      reset_at[q] = 0;
+      reset_pulse[q] = 0;
+      stop_prev[q] = 0;
     end
     jobs.delete();
     log_seen.delete();
@@ -849,6 +893,7 @@ module tb_ras;
     test_log_sources();
     test_reused_context();
     test_two_faulted_queues();
+    test_fault_meets_reset();
     test_random();
     $display("tb_ras: %0d tests passed, %0d failed", passes, fails);
     $display("DONE tb_ras");
