@@ -193,6 +193,7 @@ module abx_axi_mem
     end
     entry.data.delete();
     entry.due = cycle + pick_latency(cfg.write_latency_min, cfg.write_latency_max);
+    if (cfg.id_write_delay.exists(entry.id)) entry.due += cfg.id_write_delay[entry.id];
     b_pending[entry.id].push_back(entry);
   endfunction
 

@@ -50,6 +50,9 @@ class abx_axi_mem_cfg;
   // Extra read latency by ID, for slow or dead reads of one queue; needs reorder set
   int unsigned id_read_delay[int unsigned];
 
+  // Extra write response latency by ID; needs reorder set
+  int unsigned id_write_delay[int unsigned];
+
   // Manager rule checks
   int unsigned num_queues = 8;
   int unsigned max_reads = 64;

@@ -404,6 +404,7 @@ module abx_tb_top;
   `include "abx_tb_tests_corner.svh"
   `include "abx_tb_tests_limits.svh"
   `include "abx_tb_tests_mx.svh"
+  `include "abx_tb_tests_budget.svh"
 
   // Run each test in its own process. A test then compiles as its own C++
   // function instead of one large coroutine that a single compiler process takes
@@ -526,6 +527,8 @@ module abx_tb_top;
   `ABX_TB_TEST(top_tile_parity_writeback)
   `ABX_TB_TEST(top_hazard_upset_retry)
   `ABX_TB_TEST(top_row_upset_waiting)
+  `ABX_TB_TEST(top_budget_before_spad_ready)
+  `ABX_TB_TEST(top_budget_ar_backpressure)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
