@@ -35,8 +35,11 @@ Targets not met or not measured
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
      - Missed after three attempts. The edge build, timed whole at the slow
-       corner (``make sta BUILD=edge``) on this tree, misses by 206.5 ps with
-       179 failing endpoints. Every failing path starts in the feeder, and
+       corner (``make synth BUILD=edge``) on this tree, misses by 235.2 ps with
+       905 failing endpoints (206.5 ps and 179 on the tree before the cycle
+       budget, queue reset and scratchpad reset changes). Its reset input,
+       timed like every other input, meets the clock (+128.8 ps setup,
+       +182.3 ps hold). Every failing path starts in the feeder, and
        the worst ones at the line address of one feeder port's scratchpad
        request. The address reaches the scratchpad bank arbiter, whose ready
        for the other requesters follows from it, and a feeder port's operand
@@ -45,10 +48,13 @@ Targets not met or not measured
        the read engine's join FIFO. The earlier chain from port B's
        stuck-request output is gone since the bank hints between the ports
        were registered, and every unit meets the clock register to register.
-       The server build was timed whole only before these changes (-204.2
-       ps) and since then only unit by unit for post (+198.8 ps), the
-       accumulator lane (+227.2 ps), the write engine (+227.7 ps) and the ras
-       context (+333.5 ps).
+       The server build timed whole on the tree before the cycle budget,
+       queue reset and scratchpad reset changes (``make synth BUILD=server``)
+       missed by 262.0 ps with 1,808 failing endpoints, and its reset input
+       missed by 137.8 ps on the scratchpad path that the reset gate change
+       removes, with the scratchpad alone at -40.2 ps. The server timing of
+       this tree has not been completed, so its reset slack with that change
+       is not measured.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.859 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
@@ -253,7 +259,12 @@ Features and sign-off steps not yet built
   ``make formal``.
 - Layout (``make pnr``): seq, csr, ras and cmpl have been laid out at the
   layout build's sizes, and array at the reduced layout sizes, and each meets
-  every criterion. post, ring, acc, rdma, wdma, feed and spad have not been
+  every criterion. seq, csr and ras were laid out before the cycle budget
+  start moved to the first operand read on the memory port, before the queue
+  page showed RESET_DONE with the clears of the reset end, and before the
+  register log counted a fault arriving in the cycle of the drain check. They
+  have not been laid out again on this tree, so their layout figures and the
+  sign-off of those three units are not those of this tree. post, ring, acc, rdma, wdma, feed and spad have not been
   laid out. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
   array, integer formats, one post lane, four banks, and the smaller read
   engine, write engine and feeder buffers of that build) the flow's synthesis

@@ -106,7 +106,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | measurement | result | measured by |
 |---|---|---|
 | MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 94.0 % (139,417 cycles) / 95.6 % (137,102) / 92.0 % (142,522) / 93.9 % (139,649), target 85 % (at most 154,202 cycles). E4M3 93.9 / 95.1 / 92.3 / 93.5 %, INT4 88.8 / 91.7 / 83.1 / 88.9 %, MXFP4 81.8 / 82.3 / 80.9 / 81.7 %, no target for these three. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
-| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | -15 cycles: one job spans 14,391 cycles and two jobs 22,568, so the second job adds 8,177 cycles for its 8,192 cycles of passes. | `make perf` (top_perf_queue_gap) |
+| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | Worst of the four orientations 55 cycles (At Bn: one job spans 14,286 cycles and two jobs 22,533, so the second adds 8,247 cycles for its 8,192 cycles of passes). An Bn 36, An Bt 0, At Bt -12 cycles. The solo job and the pair share one orientation and 64-byte aligned buffers in each measurement, and the -12 cycles show that the comparison still carries an error of about that size. Measured one merge before the scratchpad's reset gate and the register log's drain change. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
@@ -118,12 +118,12 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.576 beats a cycle (server), 0.453 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,404,428 cells, 1,259,974 flops, 1,585 RAM macros, 1,752,776 um2. Worst setup slack -204.2 ps (`u_post/u_out/read_ptr_r` to `u_post/acc_done_r`), 39,588 failing endpoints, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged; table below. | `make synth BUILD=server`, `make sta BUILD=server` |
-| Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,167,448 cells, 367,917 flops, 396 RAM macros, 462,360 um2. Worst setup slack -206.5 ps (`u_feed/u_port_b/o_sp_req` to `u_feed/u_gen_a/u_walk/copy_r`), 179 failing endpoints, all on paths that start in the feeder and pass the scratchpad arbiter's ready, worst hold slack +73.8 ps. Table below. | `make synth BUILD=edge`, `make sta BUILD=edge` |
+| Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,167,111 cells, 367,932 flops, 396 RAM macros, 462,193 um2. Worst setup slack -235.2 ps (`u_feed/u_port_a/o_sp_req` to `u_feed/u_gen_b/u_walk/copy_r`), 905 failing endpoints, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +128.8 ps, hold slack +182.3 ps. | `make synth BUILD=edge`, `make sta BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (989 of 995 points), branches 98.7 % (1,868 of 1,892), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the six-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 46 tests of the server list, all pass. Edge build, in CI: 79 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the 46 tests of the server list, the 30 tests of the server long list, all 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) pass, none fails. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
-| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC), 123 minutes, 5.2 GB. csr: 15,825 cells, setup +278.8 ps (WC) and +496.5 ps (BC), hold +18.8 ps (WC) and +35.8 ps (BC), 49 minutes, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,750 cells, setup +371.3 ps (WC) and +832.4 ps (BC), hold +17.1 ps (WC) and +33.1 ps (BC), 57 minutes, 7.7 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes, 8.6 GB. Each with no DRC violation, every net routed and no negative slack, with two cores on a shared machine. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB, also with no DRC violation and every net routed. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq csr ras cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the four cycle budget and queue reset race tests of the server list on this tree (SERVER4). On the tree before the cycle budget start, the queue page's reset end and the log's drain were changed: the other 46 tests of the server list, the 30 tests of the server long list, all 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) pass, none fails. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
+| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC), 123 minutes, 5.2 GB. csr: 15,825 cells, setup +278.8 ps (WC) and +496.5 ps (BC), hold +18.8 ps (WC) and +35.8 ps (BC), 49 minutes, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,750 cells, setup +371.3 ps (WC) and +832.4 ps (BC), hold +17.1 ps (WC) and +33.1 ps (BC), 57 minutes, 7.7 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes, 8.6 GB. Each with no DRC violation, every net routed and no negative slack, with two cores on a shared machine. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB, also with no DRC violation and every net routed. seq, csr and ras were laid out on the tree before the cycle budget start, the queue page's reset end and the register log's drain were changed, and have not been laid out again since. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq csr ras cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
 | Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,520 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 13 minutes 32 s together, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
@@ -132,7 +132,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 
 Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Every voter keeps three flops per bit on both builds.
 
-The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The edge column comes from this tree. In the server column the rows of acc lane, post and wdma come from the tree before the bank hints between the feeder's ports were registered, and the other rows from the tree before the feeder's voted pass table and the accumulator's split were merged. The only timing exception is the false path on the reset input, whose reason is in the SDC.
+The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The unit rows of the edge column come from the tree before the cycle budget start, the queue reset changes and the scratchpad's reset gate were changed, and the whole-design row from this tree. In the server column the rows of acc lane, post and wdma come from the tree before the bank hints between the feeder's ports were registered, and the other rows from the tree before the feeder's voted pass table and the accumulator's split were merged. The constraints hold no timing exception. The reset input is timed like every other input, with the same 30 % input budget, and `syn/report.py` fails the table on a negative or missing reset slack. On the edge build on this tree the reset meets the clock in every unit and in the whole design (setup +128.8 ps, hold +182.3 ps). Before the scratchpad's response valid lost its reset gate, the reset missed by 25.2 ps (edge) and 137.8 ps (server) on the path through the scrubber and the bank arbiter's ready into the feeder.
 
 | unit | edge (ps) | edge worst path | server (ps) | server worst path |
 |---|---|---|---|---|
@@ -149,9 +149,9 @@ The table gives each unit's worst register-to-register slack at the slow corner 
 | seq | +409.4 | `u_issue/ent_valid_r` to `half_cnt_r` | +408.0 | same |
 | spad | +710.6 | response address to the bank address | +506.4 | response valid to `u_corr/count_r` |
 | wdma | +232.3 | `u_read/u_dburst_fifo/u_prefetch/read_ptr_r` to `u_read/filled_r` | +227.7 | |
-| whole design | -206.5 | `u_feed/u_port_b/o_sp_req` through the scratchpad bank arbiter's ready and port A's operand ready into `u_feed/u_gen_a/u_walk/copy_r` | not timed | |
+| whole design | -235.2 | `u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter's ready into `u_feed/u_gen_b/u_walk/copy_r` (this tree) | not timed | |
 
-The edge build timed whole on this tree (`make synth BUILD=edge`, `make sta BUILD=edge`; 21 minutes and 3.3 GB for synthesis and timing together) fails on 179 endpoints, with a total negative slack of -11,183.7 ps and a worst hold slack of +73.8 ps. The chain from port B's stuck-request output is gone now that the bank hints between the feeder's ports are registered. Every failing path starts in the feeder, and the worst ones start at the line address of one feeder port's scratchpad request, which the port drives from its voted window state, the swap decision and the corrected address of the chosen slot, about 700 ps after the clock. The scratchpad folds that address into its bank, and the bank arbiter's ready for the other requesters follows from it. A feeder port's operand ready follows its scratchpad ready, so the paths continue into the other port's operand generator. The worst paths end in operand generator A (-206.5 ps), the accumulator's output stage (-31.3 ps) and the read engine's join FIFO (-31.3 ps).
+The edge build timed whole on this tree (`make synth BUILD=edge`, which runs `make sta BUILD=edge`; 26 minutes and 3.5 GB for synthesis and timing together) fails on 905 endpoints, with a total negative slack of -27,829.9 ps and a worst hold slack of +73.8 ps. Every failing path starts at the line address of a feeder port's scratchpad request, which the scratchpad folds into its bank, and the bank arbiter's ready for the other requesters follows from it. The paths end in operand generator B (-235.2 ps), the read engine's join FIFO (-81.4 ps), the accumulator's slot control (-69.9 ps) and the scratchpad's address register (-3.1 ps). On the tree before (-206.5 ps, 179 endpoints) the same chain was the worst, and the difference was not traced to one change.
 
 Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed only for the changed units, not as a whole design.
 
@@ -163,7 +163,7 @@ Every unit meets the clock register to register. With the port delays of the con
 | `abx_fv_walk` age (`a_walk`) | fv | smtbmc yices | unbounded (k-induction, depth 2) | 10 s |
 | `abx_fv_cmpl` prove (completion order across four queues) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 650 s (220 s of CPU) |
 | `abx_fv_cmpl_queue` prove (completion order per queue) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 42 s |
-| `abx_fv_ras` prove (nothing lost or duplicated across a queue reset) | small | abc pdr | unbounded | 36 s |
+| `abx_fv_ras` prove (nothing lost or duplicated across a queue reset, and no reset end in the cycle after a fault of the queue arrives at the log) | small | abc pdr | unbounded | 36 s before the reset-end property, about 9 s with it (`make fv-abx_fv_ras.prove` alone) |
 
 The times were measured with `make -j 2 formal` on a shared machine (651 s of wall time, 436 s of CPU). Each harness also runs in Verilator with the same properties as concurrent assertions.
 
