@@ -66,7 +66,7 @@ The unit testbenches run in `make test` on the small build with coverage instrum
 
 The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench takes about 20 minutes to compile. Every test of that list still runs in CI on the wide build. On this tree the server list (46 of 46) and the 30 tests of the server long list (`dv/tests/server_long.list`) pass on the server build, and every row of `dv/tests/server_perf.list` passes there with the figures below. The longest, top_port_limits, takes 2,630,664 cycles and ran 4,870 s at about 540 cycles a second.
 
-`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,647 s of wall time (94.1 minutes, target 100) and 9,866 s of CPU time (user and system, `/usr/bin/time -v`), with 1,927 passed and 0 failed. It ran on the tree before the timing fixes of post, the write engine, the finalize arbiter and the accumulator lane were merged, while other builds and simulations kept the other six cores busy (load average above 30) and memory short. The lane of lint, elab, formal and mutants ended after 3,497 s, and the test lane set the total. An earlier two-core run, on an older tree and a quieter machine, took 4,794 s. The table below gives the two-core run's figures.
+`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,647 s of wall time (94.1 minutes, target 100) and 9,866 s of CPU time (user and system, `/usr/bin/time -v`), with 1,927 passed and 0 failed. It ran on the tree before the timing fixes of post, the write engine, the finalize arbiter and the accumulator lane were merged, while other builds and simulations kept the other six cores busy (load average above 30) and memory short. The lane of lint, elab, formal and mutants ended after 3,497 s, and the test lane set the total. An earlier two-core run, on an older tree and a quieter machine, took 4,794 s. Eight top-level tests have been added to the three CI lists since, and the two-core run has not been repeated with them. The table below gives the two-core run's figures.
 
 | CI target or build, two-core run | compile | whole |
 |---|---|---|
@@ -122,7 +122,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (989 of 995 points), branches 98.7 % (1,868 of 1,892), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the six-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the four cycle budget and queue reset race tests of the server list on this tree (SERVER4). On the tree before the cycle budget start, the queue page's reset end and the log's drain were changed: the other 46 tests of the server list, the 30 tests of the server long list, all 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) pass, none fails. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the four cycle budget and queue reset race tests of the server list pass on this tree. On the tree before the cycle budget start, the queue page's reset end and the log's drain were changed: the other 46 tests of the server list, the 30 tests of the server long list, all 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) pass, none fails. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC), 123 minutes, 5.2 GB. csr: 15,825 cells, setup +278.8 ps (WC) and +496.5 ps (BC), hold +18.8 ps (WC) and +35.8 ps (BC), 49 minutes, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,750 cells, setup +371.3 ps (WC) and +832.4 ps (BC), hold +17.1 ps (WC) and +33.1 ps (BC), 57 minutes, 7.7 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes, 8.6 GB. Each with no DRC violation, every net routed and no negative slack, with two cores on a shared machine. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB, also with no DRC violation and every net routed. seq, csr and ras were laid out on the tree before the cycle budget start, the queue page's reset end and the register log's drain were changed, and have not been laid out again since. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq csr ras cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
 | Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,520 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 13 minutes 32 s together, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
