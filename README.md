@@ -106,7 +106,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | measurement | result | measured by |
 |---|---|---|
 | MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 94.0 % (139,417 cycles) / 95.6 % (137,102) / 92.0 % (142,522) / 93.9 % (139,649), target 85 % (at most 154,202 cycles). E4M3 93.9 / 95.1 / 92.3 / 93.5 %, INT4 88.8 / 91.7 / 83.1 / 88.9 %, MXFP4 81.8 / 82.3 / 80.9 / 81.7 %, no target for these three. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
-| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | Worst of the four orientations 55 cycles (At Bn: one job spans 14,286 cycles and two jobs 22,533, so the second adds 8,247 cycles for its 8,192 cycles of passes). An Bn 36, An Bt 0, At Bt -12 cycles. The solo job and the pair share one orientation and 64-byte aligned buffers in each measurement, and the -12 cycles show that the comparison still carries an error of about that size. Measured one merge before the scratchpad's reset gate and the register log's drain change. | `make perf` (top_perf_queue_gap) |
+| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | Worst of the four orientations 55 cycles (At Bn: one job spans 14,286 cycles and two jobs 22,533, so the second adds 8,247 cycles for its 8,192 cycles of passes). An Bn 36, An Bt 0, At Bt -12 cycles. The solo job and the pair share one orientation and 64-byte aligned buffers in each measurement, and the -12 cycles show that the comparison still carries an error of about that size. Measured on the tree before the scratchpad's reset gate and the register log's drain were changed. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
 | Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
