@@ -119,7 +119,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,404,428 cells, 1,259,974 flops, 1,585 RAM macros, 1,752,776 um2. Worst setup slack -204.2 ps (`u_post/u_out/read_ptr_r` to `u_post/acc_done_r`), 39,588 failing endpoints, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged; table below. | `make synth BUILD=server`, `make sta BUILD=server` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,167,111 cells, 367,932 flops, 396 RAM macros, 462,193 um2. Worst setup slack -235.2 ps (`u_feed/u_port_a/o_sp_req` to `u_feed/u_gen_b/u_walk/copy_r`), 905 failing endpoints, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +128.8 ps, hold slack +182.3 ps. | `make synth BUILD=edge`, `make sta BUILD=edge` |
-| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (989 of 995 points), branches 98.7 % (1,868 of 1,892), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the six-core `.ci/run` of this tree) |
+| Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (997 of 1,003 points), branches 98.8 % (1,891 of 1,914), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the eight-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
 | Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the four cycle budget and queue reset race tests of the server list pass on this tree. On the tree before the cycle budget start, the queue page's reset end and the log's drain were changed: the other 46 tests of the server list, the 30 tests of the server long list, all 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) pass, none fails. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
