@@ -48,13 +48,13 @@ Targets not met or not measured
        the read engine's join FIFO. The earlier chain from port B's
        stuck-request output is gone since the bank hints between the ports
        were registered, and every unit meets the clock register to register.
-       The server build timed whole on the tree before the cycle budget,
-       queue reset and scratchpad reset changes (``make synth BUILD=server``)
-       missed by 262.0 ps with 1,808 failing endpoints, and its reset input
-       missed by 137.8 ps on the scratchpad path that the reset gate change
-       removes, with the scratchpad alone at -40.2 ps. The server timing of
-       this tree has not been completed, so its reset slack with that change
-       is not measured.
+       The server build timed whole on this tree (``make synth
+       BUILD=server``) misses by 240.9 ps with 1,035 failing endpoints, on
+       the same chain from a feeder port's scratchpad request into the
+       feeder's scale operand generator, and its reset input meets the clock
+       (+100.7 ps setup, +161.8 ps hold, the scratchpad alone +560.7 ps). On
+       the tree before the scratchpad's reset gate change the reset missed by
+       137.8 ps.
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.859 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with

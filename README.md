@@ -117,7 +117,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.859 beats a cycle (server), 0.890 (edge) | `dv/unit/rdma/run.sh` |
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.576 beats a cycle (server), 0.453 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
-| Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,404,428 cells, 1,259,974 flops, 1,585 RAM macros, 1,752,776 um2. Worst setup slack -204.2 ps (`u_post/u_out/read_ptr_r` to `u_post/acc_done_r`), 39,588 failing endpoints, worst hold slack +73.8 ps. Measured before the feeder's voted pass table was merged; table below. | `make synth BUILD=server`, `make sta BUILD=server` |
+| Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,392,683 cells, 1,271,158 flops, 1,585 RAM macros, 1,753,889 um2. Worst setup slack -240.9 ps (`u_feed/u_port_b/o_sp_req` to `u_feed/g_scale.u_gen_scale_b/u_walk/copy_r`), 1,035 failing endpoints, worst hold slack +73.8 ps. Reset input: setup slack +100.7 ps, hold slack +161.8 ps. | `make synth BUILD=server`, `make sta BUILD=server` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,167,111 cells, 367,932 flops, 396 RAM macros, 462,193 um2. Worst setup slack -235.2 ps (`u_feed/u_port_a/o_sp_req` to `u_feed/u_gen_b/u_walk/copy_r`), 905 failing endpoints, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +128.8 ps, hold slack +182.3 ps. | `make synth BUILD=edge`, `make sta BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (997 of 1,003 points), branches 98.8 % (1,891 of 1,914), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the eight-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
@@ -132,7 +132,7 @@ Each figure below names the target or script that measured it in this tree. Targ
 
 Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Every voter keeps three flops per bit on both builds.
 
-The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The unit rows of the edge column come from the tree before the cycle budget start, the queue reset changes and the scratchpad's reset gate were changed, and the whole-design row from this tree. In the server column the rows of acc lane, post and wdma come from the tree before the bank hints between the feeder's ports were registered, and the other rows from the tree before the feeder's voted pass table and the accumulator's split were merged. The constraints hold no timing exception. The reset input is timed like every other input, with the same 30 % input budget, and `syn/report.py` fails the table on a negative or missing reset slack. On the edge build on this tree the reset meets the clock in every unit and in the whole design (setup +128.8 ps, hold +182.3 ps). Before the scratchpad's response valid lost its reset gate, the reset missed by 25.2 ps (edge) and 137.8 ps (server) on the path through the scrubber and the bank arbiter's ready into the feeder.
+The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The unit rows of the edge column come from the tree before the cycle budget start, the queue reset changes and the scratchpad's reset gate were changed, and the whole-design rows of both columns from this tree. In the server column the rows of acc lane, post and wdma come from the tree before the bank hints between the feeder's ports were registered, and the other rows from the tree before the feeder's voted pass table and the accumulator's split were merged. The constraints hold no timing exception. The reset input is timed like every other input, with the same 30 % input budget, and `syn/report.py` fails the table on a negative or missing reset slack. On this tree the reset meets the clock in every unit and in the whole design, with setup +128.8 ps and hold +182.3 ps on the edge build and setup +100.7 ps and hold +161.8 ps on the server build. Before the scratchpad's response valid lost its reset gate, the reset missed by 25.2 ps (edge) and 137.8 ps (server) on the path through the scrubber and the bank arbiter's ready into the feeder.
 
 | unit | edge (ps) | edge worst path | server (ps) | server worst path |
 |---|---|---|---|---|
@@ -149,11 +149,11 @@ The table gives each unit's worst register-to-register slack at the slow corner 
 | seq | +409.4 | `u_issue/ent_valid_r` to `half_cnt_r` | +408.0 | same |
 | spad | +710.6 | response address to the bank address | +506.4 | response valid to `u_corr/count_r` |
 | wdma | +232.3 | `u_read/u_dburst_fifo/u_prefetch/read_ptr_r` to `u_read/filled_r` | +227.7 | |
-| whole design | -235.2 | `u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter's ready into `u_feed/u_gen_b/u_walk/copy_r` (this tree) | not timed | |
+| whole design | -235.2 | `u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter's ready into `u_feed/u_gen_b/u_walk/copy_r` (this tree) | -240.9 | `u_feed/u_port_b/o_sp_req` into `u_feed/g_scale.u_gen_scale_b/u_walk/copy_r` (this tree) |
 
 The edge build timed whole on this tree (`make synth BUILD=edge`, which runs `make sta BUILD=edge`; 26 minutes and 3.5 GB for synthesis and timing together) fails on 905 endpoints, with a total negative slack of -27,829.9 ps and a worst hold slack of +73.8 ps. Every failing path starts at the line address of a feeder port's scratchpad request, which the scratchpad folds into its bank, and the bank arbiter's ready for the other requesters follows from it. The paths end in operand generator B (-235.2 ps), the read engine's join FIFO (-81.4 ps), the accumulator's slot control (-69.9 ps) and the scratchpad's address register (-3.1 ps). On the tree before (-206.5 ps, 179 endpoints) the same chain was the worst, and the difference was not traced to one change.
 
-Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed only for the changed units, not as a whole design.
+Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed whole on this tree (`make synth BUILD=server`, 38 minutes for synthesis and timing with two jobs, 8.0 GB peak in the whole-design timing).
 
 ### Formal proofs
 
