@@ -153,7 +153,7 @@ The table gives each unit's worst register-to-register slack at the slow corner 
 
 The edge build timed whole on this tree (`make synth BUILD=edge`, which runs `make sta BUILD=edge`; 26 minutes and 3.5 GB for synthesis and timing together) fails on 905 endpoints, with a total negative slack of -27,829.9 ps and a worst hold slack of +73.8 ps. Every failing path starts at the line address of a feeder port's scratchpad request, which the scratchpad folds into its bank, and the bank arbiter's ready for the other requesters follows from it. The paths end in operand generator B (-235.2 ps), the read engine's join FIFO (-81.4 ps), the accumulator's slot control (-69.9 ps) and the scratchpad's address register (-3.1 ps). On the tree before (-206.5 ps, 179 endpoints) the same chain was the worst, and the difference was not traced to one change.
 
-Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed whole on this tree (`make synth BUILD=server`, 38 minutes for synthesis and timing with two jobs, 8.0 GB peak in the whole-design timing).
+Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed whole on this tree (`make -j2 synth BUILD=server STA_JOBS=2`, 56 minutes for synthesis and timing on a machine loaded by a CI run).
 
 ### Formal proofs
 
