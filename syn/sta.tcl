@@ -3,6 +3,7 @@ set out $::env(ABX_OUT)
 set unit $::env(ABX_UNIT)
 set module $::env(ABX_MODULE)
 source syn/asap7.tcl
+source syn/sta_paths.tcl
 
 # The platform's cells carry timing groups on output ports, harmless here
 suppress_msg 1212
@@ -77,15 +78,6 @@ if {[info exists ::env(ABX_MODEL)] && $::env(ABX_MODEL)} {
   close $lef
 }
 
-# Name a flop pin by the register it holds
-proc register_name {pin_name} {
-  if {[llength [get_pins -quiet $pin_name]] == 0} { return $pin_name }
-  set cell [get_cells -of_objects [get_pins $pin_name]]
-  if {![regexp {^DFF} [get_property $cell ref_name]]} { return $pin_name }
-  set net [get_nets -of_objects [get_pins [get_full_name $cell]/Q*]]
-  return [get_full_name $net]
-}
-
 # Write the worst paths, one for each pair of start and end module with lane
 # and generate indices ignored, and their logic depth without buffers, flops
 # and timing models
@@ -101,15 +93,8 @@ proc write_paths {summary tag path_ends models} {
     }
     if {[lsearch -exact $seen $key] >= 0} { continue }
     lappend seen $key
-    set levels 0
-    foreach point [lrange $points 1 end-1] {
-      set pin [get_property $point pin]
-      if {[get_property $pin direction] ne "output"} { continue }
-      set cell_name [get_property [get_cells -of_objects $pin] ref_name]
-      if {![regexp {^(BUF|DFF|fake)} $cell_name] && $cell_name ni $models} { incr levels }
-    }
     set slack [format %.1f [get_property $path_end slack]]
-    puts $summary "$tag $slack $levels [register_name $start] [register_name $end]"
+    puts $summary "$tag $slack [logic_levels $points $models] [register_name $start] [register_name $end]"
     if {[llength $seen] == 10} { break }
   }
 }

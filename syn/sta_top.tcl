@@ -1,6 +1,7 @@
 # Static timing of the whole design from the buffered units
 set out $::env(ABX_OUT)
 source syn/asap7.tcl
+source syn/sta_paths.tcl
 
 # Read the libraries, the timing models of the repeated modules, each
 # buffered unit and the top from its own synthesis part
@@ -25,27 +26,6 @@ link_design abx_top
 # every path between units runs from its own driver to its own load
 read_sdc syn/abx.sdc
 puts "sta: whole design, [llength [get_cells -hierarchical *]] cells"
-
-# Name a flop pin by the register it holds
-proc register_name {pin_name} {
-  if {[llength [get_pins -quiet $pin_name]] == 0} { return $pin_name }
-  set cell [get_cells -of_objects [get_pins $pin_name]]
-  if {![regexp {^DFF} [get_property $cell ref_name]]} { return $pin_name }
-  set net [get_nets -of_objects [get_pins [get_full_name $cell]/Q*]]
-  return [get_full_name $net]
-}
-
-# Count the logic levels of a path without buffers, flops and timing models
-proc logic_levels {points models} {
-  set levels 0
-  foreach point [lrange $points 1 end-1] {
-    set pin [get_property $point pin]
-    if {[get_property $pin direction] ne "output"} { continue }
-    set cell_name [get_property [get_cells -of_objects $pin] ref_name]
-    if {![regexp {^(BUF|DFF|fake)} $cell_name] && $cell_name ni $models} { incr levels }
-  }
-  return $levels
-}
 
 # Worst paths of the whole design, one for each pair of start and end unit,
 # taken from every failing endpoint or else from the worst 5,000
