@@ -169,7 +169,8 @@ endtask
 
 // Queue 0 idle, its avail.idx read answered SLVERR, and CTRL.RESET aimed to take effect aim
 // cycles after the read's last R handshake. The used.flags write of the doorbell is answered
-// b_aim cycles after that R handshake. Returns both offsets measured at the ports.
+// b_aim cycles after that R handshake. Returns both offsets measured at the ports, the second
+// one -100 when no used.flags write was seen.
 // With whole set, every beat of the read fails, otherwise only the one of avail.idx.
 task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int b_aim,
                                      output int offset, output int b_offset);
@@ -192,12 +193,15 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
   longint unsigned r_error_at = 0;
   longint unsigned r_at = 0;
   longint unsigned b_at = 0;
+  longint unsigned b_cycles[$];
+  int unsigned flag_rank = 0;
   longint unsigned reset_at;
   bit aw_done = 0;
   bit w_done = 0;
   bit b_done = 0;
   bit r_done = 0;
   bit w_on = 0;
+  bit b_released = 0;
   bit [31:0] value;
   int found;
   offset = -1000;
@@ -216,7 +220,7 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
   start = cycle;
   while (fault_read == null && cycle - start < 5000) begin
     @(posedge clk);
-    if (dut_bvalid && dut_bready && mem_bid == 0) b_at = cycle;
+    if (dut_bvalid && dut_bready && mem_bid == 0) b_cycles.push_back(cycle);
     for (int unsigned i = from; i < u_mem.log.reads.size(); i++)
     if (u_mem.log.reads[i].id == 0 && u_mem.log.reads[i].first_byte() <= idx_addr &&
         u_mem.log.reads[i].last_byte() >= idx_addr + 1)
@@ -237,7 +241,14 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
   u_mem.cfg.write_latency_min = 1;
   u_mem.cfg.write_latency_max = 20;
 
-  // Present the reset's AW at once, release the read, and raise W for the aimed cycle
+  // Rank the used.flags write among the queue's writes, whose B responses keep their order
+  if (flag_write != null)
+    for (int unsigned i = write_from; i < u_mem.log.writes.size(); i++)
+    if (u_mem.log.writes[i].id == 0 && u_mem.log.writes[i].seq < flag_write.seq) flag_rank++;
+
+  // Present the reset's AW at once, release the read, and raise W for the aimed cycle. Stay
+  // until the used.flags write has its B too, because answering it after the loop would move
+  // a late aim to the end of the loop.
   axil.lock();
   vif.awaddr  <= qaddr(0, ABX_Q_CTRL);
   vif.awprot  <= 3'b000;
@@ -249,7 +260,8 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
   w_cycle = longint'(release_at + 2 + fault_read.len) + aim;
   b_release_at = longint'(release_at + fault_read.len) + b_aim;
   start = cycle;
-  while (!(aw_done && w_done && b_done && r_done) && cycle - start < 3000) begin
+  while (!(aw_done && w_done && b_done && r_done && (flag_write == null || flag_write.b_done)) &&
+         cycle - start < 3000) begin
     @(posedge clk);
     if (vif.awvalid && vif.awready) begin
       aw_done = 1;
@@ -265,7 +277,7 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
       b_done = 1;
       vif.bready <= 1'b0;
     end
-    if (dut_bvalid && dut_bready && mem_bid == 0) b_at = cycle;
+    if (dut_bvalid && dut_bready && mem_bid == 0) b_cycles.push_back(cycle);
     if (dut_rvalid && dut_rready && mem_rid == 0) begin
       if (mem_rresp != ABX_AXI_OKAY) r_error_at = cycle;
       r_done = mem_rlast;
@@ -275,7 +287,10 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
       fault_read.due = u_mem.stats.cycle;
       u_mem.cfg.id_read_delay.delete();
     end
-    if (flag_write != null && cycle == b_release_at) flag_write.due = u_mem.stats.cycle;
+    if (flag_write != null && !b_released && cycle >= b_release_at) begin
+      flag_write.due = u_mem.stats.cycle;
+      b_released = 1;
+    end
     if (!w_on && longint'(cycle) + 1 >= longint'(w_cycle)) begin
       vif.wvalid <= 1'b1;
       w_on = 1;
@@ -288,7 +303,7 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
     start = cycle;
     while (!flag_write.b_done && cycle - start < 100) begin
       @(posedge clk);
-      if (dut_bvalid && dut_bready && mem_bid == 0) b_at = cycle;
+      if (dut_bvalid && dut_bready && mem_bid == 0) b_cycles.push_back(cycle);
     end
   end
   if (!(aw_done && w_done && b_done && r_done) || r_error_at == 0) begin
@@ -299,6 +314,13 @@ task automatic race_ring_fault_round(int unsigned round, bit whole, int aim, int
   end
   reset_at = aw_at > w_at ? aw_at : w_at;
   offset = int'(longint'(reset_at) - longint'(r_at));
+  if (flag_write != null && flag_write.b_done && b_cycles.size() > flag_rank)
+    b_at = b_cycles[flag_rank];
+  if (flag_write != null && b_at == 0) begin
+    abx_tb_report::error($sformatf("round %0d: used.flags write %h not answered at the ports",
+                                   round, flag_write.addr));
+    return;
+  end
   b_offset = flag_write == null ? -100 : int'(longint'(b_at) - longint'(r_at));
   $display("[%0t] round %0d: avail.idx read %h of %0d beats, SLVERR at cycle %0d, last R at %0d, CTRL.RESET took effect at %0d, offset %0d (aimed %0d), used.flags B at offset %0d (aimed %0d)",
            $time, round, fault_read.addr, fault_read.len + 1, r_error_at, r_at, reset_at, offset,
@@ -361,7 +383,7 @@ task automatic test_top_queue_reset_ring_fault_race();
   int unsigned round = 0;
   int b_offsets[$] = '{-6, 0, 2, 5};
   int aim_fix = 0;
-  int b_fix = 0;
+  int b_fix[int];
   bit [31:0] value;
   build_env();
   dut_memory();
@@ -371,7 +393,10 @@ task automatic test_top_queue_reset_ring_fault_race();
     bit whole = shape == beats;
     int unsigned beat = whole ? 0 : shape;
     bit hit[int];
+    bit b_hit[int];
+    bit both_hit[int];
     string hits = "";
+    string b_hits = "";
     string errors_on = "that beat";
     string block_note = "";
     if (whole) begin
@@ -389,26 +414,43 @@ task automatic test_top_queue_reset_ring_fault_race();
     $display("[%0t] avail.idx at %h, beat %0d of its block, SLVERR on %s", $time,
              rings[0].geom.avail_idx_addr(), beat, errors_on);
 
-    // Sweep the offsets, aiming again when the port answers a cycle early or late
+    // Sweep the offsets, aiming again when the port answers a cycle early or late. Each
+    // reset offset must meet the used.flags B at its aimed offset in one round.
     foreach (b_offsets[bi]) begin
+      int b_aim = b_offsets[bi];
       hit.delete();
+      b_hit.delete();
+      both_hit.delete();
       hits = "";
+      b_hits = "";
+      if (!b_fix.exists(b_aim)) b_fix[b_aim] = 0;
       for (int n = 0; n <= int'(last_offset); n++) begin
-        for (int attempt = 0; attempt < 4 && !hit.exists(n); attempt++) begin
+        for (int attempt = 0; attempt < 4 && !both_hit.exists(n); attempt++) begin
           int offset;
           int b_offset;
-          race_ring_fault_round(round, whole, n + aim_fix, b_offsets[bi] + b_fix, offset, b_offset);
+          race_ring_fault_round(round, whole, n + aim_fix, b_aim + b_fix[b_aim], offset,
+                                b_offset);
           round++;
           if (offset == -1000 || abx_tb_report::errors != 0) return;
           hit[offset] = 1;
           aim_fix += n - offset;
-          if (b_offset != -100 && b_offsets[bi] >= 0) b_fix += b_offsets[bi] - b_offset;
+          if (b_offset != -100) begin
+            b_hit[b_offset] = 1;
+            b_fix[b_aim] += b_aim - b_offset;
+            if (b_offset == b_aim) both_hit[offset] = 1;
+          end
         end
         abx_tb_report::check(hit.exists(n), $sformatf("offset %0d never reached at the ports", n));
+        abx_tb_report::check(both_hit.exists(n), $sformatf(
+                             "offset %0d with the used.flags B at offset %0d never reached at the ports, avail.idx in beat %0d%s",
+                             n, b_aim, beat, block_note));
       end
       foreach (hit[offset]) hits = {hits, $sformatf(" %0d", offset)};
+      foreach (b_hit[offset]) b_hits = {b_hits, $sformatf(" %0d", offset)};
       $display("[%0t] avail.idx in beat %0d%s, used.flags B aimed %0d: reset offsets reached:%s",
-               $time, beat, block_note, b_offsets[bi], hits);
+               $time, beat, block_note, b_aim, hits);
+      $display("[%0t] avail.idx in beat %0d%s, used.flags B aimed %0d: B offsets reached:%s",
+               $time, beat, block_note, b_aim, b_hits);
     end
   end
   finish_rings(200_000);
