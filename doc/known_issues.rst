@@ -21,8 +21,8 @@ Failing tests
        small-build tests: the avail.idx and used.idx wraps
        (cp_avail_idx_wrap, cp_used_idx_wrap), which only ``make long``
        reaches. ``.ci/run`` waives these two by name, and any other missed
-       cover point fails the run. Lines and branches are above 90 % in every unit
-       (``make coverage``, run on the tree of the last CI rehearsal).
+       cover point fails the run. Lines and branches were above 90 % in every
+       unit in a ``.ci/run`` rehearsal on an earlier tree (``make coverage``).
 
 Targets not met or not measured
 -------------------------------
@@ -34,10 +34,9 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz (1.74 ns) on ASAP7
-     - Missed after three attempts. The edge build, timed whole at the slow
-       corner (``make synth BUILD=edge``) on this tree, misses by 235.2 ps with
-       905 failing endpoints (206.5 ps and 179 on the tree before the cycle
-       budget, queue reset and scratchpad reset changes). Its reset input,
+     - Missed. The edge build, timed whole at the slow corner
+       (``make synth BUILD=edge``) on this tree, misses by 235.2 ps with
+       905 failing endpoints. Its reset input,
        timed like every other input, meets the clock (+128.8 ps setup,
        +182.3 ps hold). Every failing path starts in the feeder, and
        the worst ones at the line address of one feeder port's scratchpad
@@ -45,16 +44,13 @@ Targets not met or not measured
        for the other requesters follows from it, and a feeder port's operand
        ready follows its scratchpad ready. The paths end in the other port's
        operand generator, the feeder's pointer register, the accumulator and
-       the read engine's join FIFO. The earlier chain from port B's
-       stuck-request output is gone since the bank hints between the ports
-       were registered, and every unit meets the clock register to register.
+       the read engine's join FIFO. Every unit meets the clock register to
+       register.
        The server build timed whole on this tree (``make synth
        BUILD=server``) misses by 240.9 ps with 1,035 failing endpoints, on
        the same chain from a feeder port's scratchpad request into the
        feeder's scale operand generator, and its reset input meets the clock
-       (+100.7 ps setup, +161.8 ps hold, the scratchpad alone +560.7 ps). On
-       the tree before the scratchpad's reset gate change the reset missed by
-       137.8 ps.
+       (+100.7 ps setup, +161.8 ps hold, the scratchpad alone +560.7 ps).
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.859 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
@@ -67,13 +63,13 @@ Targets not met or not measured
        than the row length still take one burst each, and joins stop between
        row blocks and between descriptors.
    * - CI within half an hour on eight cores
-     - Missed after two attempts. The best run on eight cores is the CI run
-       of an earlier landing, 2,466 s against the 1,800 s aimed at. On this
-       tree ``.ci/run`` on six cores (``taskset -c 2-7``, on a clean clone with
-       an empty HOME, while a layout held the other two cores) took 2,262 s
-       (9,013 s of CPU) with 1,935 passed and 0 failed, and the test target
-       alone took 2,247 s, with the edge suite last. Within 100 minutes on
-       two cores is met (README).
+     - Missed. On eight cores ``.ci/run`` took 2,466 s on an earlier tree,
+       against the 1,800 s aimed at. On an earlier tree ``.ci/run`` on six
+       cores (``taskset -c 2-7``, on a clean clone with an empty HOME, while a
+       layout held the other two cores) took 2,262 s (9,013 s of CPU) with
+       1,935 passed and 0 failed, and the test target alone took 2,247 s,
+       with the edge suite last. The 100 minutes on two cores were met on an
+       earlier tree (README).
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------
@@ -112,11 +108,11 @@ Weaknesses found by review, probes and unit tests
        alone). The accumulator as a whole has not been timed, nor have the
        voted hold and preload request registers added to its writeback,
        stream and preload paths.
-   * - Feeder registers still without protection
+   * - Feeder registers without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
        status, never a silent error. The MX scale side channel is outside the
-       integer-mode target. The dropped-pass report is now voted.
+       integer-mode target. The dropped-pass report is voted.
    * - Array control tags within a cell
      - The cells' own tags carry parity, and a flagged cell drops its drain
        and sum, so the pass fails its checks and is retried. If the lost
@@ -130,7 +126,7 @@ Weaknesses found by review, probes and unit tests
    * - Three tile-buffer slots and very short passes
      - A 64-cycle INT4 pass on the edge build waits for a slot, because a
        slot's tail (skew, settle, writeback or stream) lasts longer than two
-       such passes. An INT4 pass now preloads behind a busy slot's
+       such passes. An INT4 pass preloads behind a busy slot's
        writeback, as MXFP4 does, but is accepted only when its preload ends.
        The array idles 13.2 % of the time between passes of an INT4 job with
        one K step of 128, and 6.6 % after a K step of 256. INT8 passes of the
@@ -161,7 +157,7 @@ Weaknesses found by review, probes and unit tests
        the entry order nor the avail.idx re-reads). Its check that each job's
        ring entry comes from a read issued after a covering avail.idx read
        counts only jobs whose command block is read from its own address, and
-       it has run on the small, edge and wide builds, not yet on the server
+       it has run on the small, edge and wide builds, not on the server
        build.
    * - Scrubber and unowned double-bit errors
      - A double-bit codeword that no job owns is counted again on every sweep
@@ -173,30 +169,29 @@ Weaknesses found by review, probes and unit tests
        job without a budget is not bounded.
    * - Two runs of one build folder
      - Two runs of ``dv/run_tests.sh`` cannot share a build folder, because
-       each deletes the folder's logs when it starts. Each test's output now
+       each deletes the folder's logs when it starts. Each test's output
        goes to its log line by line, so a test stopped by its wall-clock
        limit keeps its progress lines.
    * - Accumulator unit testbench on the server configuration
      - The accumulator testbench's test program builds without C++
-       optimization, because gcc takes over an hour to optimize it. Its
-       server configuration built in 338 s and ran 3,002 s, with 101 tests
-       passed and none failed (seed 1), so it runs in ``make long`` (suite
-       acc_server) and CI runs the small and edge configurations.
+       optimization, because gcc takes over an hour to optimize it. On an
+       earlier tree its server configuration built in 338 s and ran 3,002 s,
+       with 101 tests passed and none failed (seed 1), so it runs in
+       ``make long`` (suite acc_server) and CI runs the small and edge
+       configurations.
    * - Pass number check at a block's first column
      - A half skips ahead to a later queued pass only when the block's first
-       two drains carry the same pass number, so the drain input now reaches
+       two drains carry the same pass number, so the drain input reaches
        the owner selection in the same cycle. The edge build timed whole
        passes on those paths. The accumulator lane alone misses by 50.0 ps
        from its drain port with the constraints' input delay
-       (``syn/report.py``), which was not measured without this check. The
-       server build has not been timed with it.
+       (``syn/report.py``). The server build has not been timed with it.
    * - Unit test scripts
      - Every unit testbench script builds and runs through the shared runner
-       ``dv/unit/run_unit.sh``. The accumulator testbench's own code still
+       ``dv/unit/run_unit.sh``. The accumulator testbench's own code
        compiles without C++ optimization, because gcc takes over an hour to
        optimize its test program, and only the RTL beside it compiles with
-       ``-O1``. The feeder and array testbenches now also build with
-       ``--x-assign unique``, like the others.
+       ``-O1``. Every unit testbench builds with ``--x-assign unique``.
    * - Post-processing per tile with bias, scale and FP32 output
      - Post takes about 185 cycles for a 64 x 32 tile on the server build
        with bias, scale and FP32 output at 80 % scratchpad acceptance, not
@@ -239,13 +234,10 @@ Features and sign-off steps not yet built
 
 - Mutants (deliberate test bugs, ``dv/mutants/mutants.tsv``): every row has
   a verdict, recorded at the end of the table. 29 are killed and run in CI,
-  and m33 is waived as equivalent. m19 left the table because its line of
-  the accumulator lane is gone, and m36 was drawn in its place; it survived
-  the array testbench until the data-upset tests were made to fail on a pass
-  that no upset touched (the negated product term of the edge
-  build's integer path is always zero). m21 is killed by the feeder
-  testbench, because the four-bit decode it changes feeds only the B row
-  sums of the check column. m35 is killed by the post-processing
+  and m33 is waived as equivalent. m36 is killed by the array testbench's
+  data-upset tests, which fail on a pass that no upset touched. m21 is killed
+  by the feeder testbench, because the four-bit decode it changes feeds only
+  the B row sums of the check column. m35 is killed by the post-processing
   testbench, which checks the same FP32 adder alone. m29 and m31 are killed
   by their testbench's own time limit.
 - Coverage is measured on the small build only. The edge build's branches
@@ -259,18 +251,16 @@ Features and sign-off steps not yet built
   ``make formal``.
 - Layout (``make pnr``): seq, csr, ras and cmpl have been laid out at the
   layout build's sizes, and array at the reduced layout sizes, and each meets
-  every criterion. seq, csr and ras were laid out before the cycle budget
-  start moved to the first operand read on the memory port, before the queue
-  page showed RESET_DONE with the clears of the reset end, and before the
-  register log counted a fault arriving in the cycle of the drain check. They
-  have not been laid out again on this tree, so their layout figures and the
-  sign-off of those three units are not those of this tree. post, ring, acc, rdma, wdma, feed and spad have not been
-  laid out. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
+  every criterion. seq, csr and ras were laid out on an earlier tree and have
+  not been laid out on this tree, so their layout figures and sign-off are
+  not those of this tree. post, ring, acc, rdma, wdma, feed and spad have not
+  been laid out. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
   array, integer formats, one post lane, four banks, and the smaller read
   engine, write engine and feeder buffers of that build) the flow's synthesis
   step gives post 33,619 cells, ring 39,339, acc 48,672, rdma 50,921, wdma
-  56,479, feed 60,398 and spad 62,490, and none of them has been laid out. What is left of acc, rdma, wdma, feed and spad grows with the
-  line width and the array, not with a queue or buffer depth: the
+  56,479, feed 60,398 and spad 62,490, and none of them has been laid out.
+  The bulk of acc, rdma, wdma, feed and spad grows with the line width and
+  the array, not with a queue or buffer depth: the
   realignment and strobe shifters, the feeder's transpose buffers, the
   scratchpad's nine decoders and its crossbar, and the accumulator lanes. The
   line width follows the port, which cannot go below 256 bits, and the array

@@ -54,7 +54,7 @@ The test command, which CI runs through `.ci/run`, is:
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` adds the results of the six targets into one `N passed, N failed` line, and it prints the wall time and CPU time of each target. On a machine with six cores or more it starts the six targets side by side. On fewer cores it runs them in two lanes, test and then coverage in one, and lint, elab, formal and mutants one after another in the other, with one suite and one test at a time, so that each simulation gets close to a whole core. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory. The top-level testbench compiles the design at -O1 and the files that hold only the tests' initial processes at -O0, because the tests are a quarter of the C++ and took more than half of its compile time. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes. Each row names the shortest test command that was seen to kill it, a unit testbench on one build (one random seed for the sequencer), without C++ optimization where its test is short.
+`.ci/run` adds the results of the six targets into one `N passed, N failed` line, and it prints the wall time and CPU time of each target. On a machine with six cores or more it starts the six targets side by side. On fewer cores it runs them in two lanes, test and then coverage in one, and lint, elab, formal and mutants one after another in the other, with one suite and one test at a time, so that each simulation gets close to a whole core. It compiles every Verilator build through ccache, with the cache in `build/ccache`, and gives each build a fixed number of compile jobs so that the targets fit in memory. The top-level testbench compiles the design at -O1 and the files that hold only the tests' initial processes at -O0, because the tests are a quarter of the C++ but more than half of its compile time when optimized. The mutant runner compiles each generated file on its own and starts a row once its test command has passed unmutated, so a row rebuilds only the files that its line changes. Each row names the shortest test command that was seen to kill it, a unit testbench on one build (one random seed for the sequencer), without C++ optimization where its test is short.
 
 CI runs three builds at the top level:
 
@@ -64,11 +64,11 @@ CI runs three builds at the top level:
 
 The unit testbenches run in `make test` on the small build with coverage instrumentation and without C++ optimization, and on the edge and server builds optimized. `make coverage` in CI reads the data of suite top_small and of the units' small builds instead of building and running them again, so one build serves both targets.
 
-The server list on the server build (suite top_server, `dv/tests/server.list`) moved from `make test` to `make long`, because its testbench takes about 20 minutes to compile. Every test of that list still runs in CI on the wide build. On this tree the server list (46 of 46) and the 30 tests of the server long list (`dv/tests/server_long.list`) pass on the server build, and every row of `dv/tests/server_perf.list` passes there with the figures below. The longest, top_port_limits, takes 2,630,664 cycles and ran 4,870 s at about 540 cycles a second.
+The server list on the server build (suite top_server, `dv/tests/server.list`) runs in `make long` and not in `make test`, because its testbench takes about 20 minutes to compile. Every test of that list also runs in CI on the wide build. The longest test on the server build, top_port_limits of the server long list (`dv/tests/server_long.list`), takes 2,630,664 cycles and ran 4,870 s at about 540 cycles a second on an earlier tree.
 
-`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,647 s of wall time (94.1 minutes, target 100) and 9,866 s of CPU time (user and system, `/usr/bin/time -v`), with 1,927 passed and 0 failed. It ran on the tree before the timing fixes of post, the write engine, the finalize arbiter and the accumulator lane were merged, while other builds and simulations kept the other six cores busy (load average above 30) and memory short. The lane of lint, elab, formal and mutants ended after 3,497 s, and the test lane set the total. An earlier two-core run, on an older tree and a quieter machine, took 4,794 s. Eight top-level tests have been added to the three CI lists since, and the two-core run has not been repeated with them. The table below gives the two-core run's figures.
+`.ci/run` has not been run on two cores on this tree. On an earlier tree, `taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,647 s of wall time (94.1 minutes, target 100) and 9,866 s of CPU time (user and system, `/usr/bin/time -v`), with 1,927 passed and 0 failed, while other builds and simulations kept the other six cores busy (load average above 30) and memory short. The lane of lint, elab, formal and mutants ended after 3,497 s, and the test lane set the total. The table below gives that run's figures.
 
-| CI target or build, two-core run | compile | whole |
+| CI target or build, two-core run on an earlier tree | compile | whole |
 |---|---|---|
 | top_small (small, fault-injection testbench with coverage) | 343 s wall, 341 s CPU | 913 s wall, 881 s CPU, 109 of 109 pass |
 | top_wide (wide) | 706 s wall, 495 s CPU | 874 s wall, 630 s CPU, 46 of 46 pass |
@@ -101,17 +101,17 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, OpenSTA, SymbiYosys, gcc
 
 ## Measured results
 
-Each figure below names the target or script that measured it in this tree. Targets that are missed or not yet measured are in `doc/known_issues.rst`.
+Each figure below names the target or script that measured it. Targets that are missed or not yet measured are in `doc/known_issues.rst`.
 
 | measurement | result | measured by |
 |---|---|---|
-| MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 94.0 % (139,417 cycles) / 95.6 % (137,102) / 92.0 % (142,522) / 93.9 % (139,649), target 85 % (at most 154,202 cycles). E4M3 93.9 / 95.1 / 92.3 / 93.5 %, INT4 88.8 / 91.7 / 83.1 / 88.9 %, MXFP4 81.8 / 82.3 / 80.9 / 81.7 %, no target for these three. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
-| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | Worst of the four orientations 55 cycles (At Bn: one job spans 14,286 cycles and two jobs 22,533, so the second adds 8,247 cycles for its 8,192 cycles of passes). An Bn 36, An Bt 0, At Bt -12 cycles. The solo job and the pair share one orientation and 64-byte aligned buffers in each measurement, and the -12 cycles show that the comparison still carries an error of about that size. Measured on the tree before the scratchpad's reset gate and the register log's drain were changed. | `make perf` (top_perf_queue_gap) |
+| MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 94.0 % (139,417 cycles) / 95.6 % (137,102) / 92.0 % (142,522) / 93.9 % (139,649), target 85 % (at most 154,202 cycles). E4M3 93.9 / 95.1 / 92.3 / 93.5 %, INT4 88.8 / 91.7 / 83.1 / 88.9 %, MXFP4 81.8 / 82.3 / 80.9 / 81.7 %, no target for these three. Measured on an earlier tree. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
+| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | Worst of the four orientations 55 cycles (At Bn: one job spans 14,286 cycles and two jobs 22,533, so the second adds 8,247 cycles for its 8,192 cycles of passes). An Bn 36, An Bt 0, At Bt -12 cycles. The solo job and the pair share one orientation and 64-byte aligned buffers in each measurement, and the -12 cycles show that the comparison still carries an error of about that size. Measured on an earlier tree. | `make perf` (top_perf_queue_gap) |
 | Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
 | Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
-| Upset campaign, small build | With the protected lane stash and preload counters, 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. Before that protection the same run left one hang after an upset of a stash write pointer (98.46 % of 65). | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
+| Upset campaign, small build | 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
 | Upset campaign, server build | 2,000 upsets in INT8 and INT4 jobs (seed 2026), run to the end: 1,740 without effect, 232 corrected, 28 detected, no wrong result and no hang, so 100.00 % of the 260 upsets with an effect were detected or corrected (13.00 % of all upsets), target 99 %. 662 upsets fell in the array, 968 in the accumulator and 334 in the feeder. 153 upsets of a product or negate bit in an idle cycle fired the array cell's bubble assertions, 150 of them without effect and 3 corrected. Four simulations took 25 minutes at about 370 cycles a second each. | `make campaign CAMPAIGN_JOBS=4`, built with `ABX_OPT_FAST=-O2` |
-| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 63.9 / 64.0 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
+| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 63.9 / 64.0 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server, measured on an earlier tree: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
 | Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the testbench's A, B and scale ports answering without and with the scratchpad's bank conflicts | `dv/unit/feed/run.sh` |
 | Array busy cycles over the span of a 512 x 512 x 1024 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | INT8 100 %, INT4 99.2 % (4,064 of 4,096 products a cycle), MXFP4 99.6 % (4,080 of 4,096); 97.9 % over the whole run from the first load | `dv/unit/seq/run.sh` (perf_gemm) |
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.859 beats a cycle (server), 0.890 (edge) | `dv/unit/rdma/run.sh` |
@@ -120,19 +120,19 @@ Each figure below names the target or script that measured it in this tree. Targ
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,392,683 cells, 1,271,158 flops, 1,585 RAM macros, 1,753,889 um2. Worst setup slack -240.9 ps (`u_feed/u_port_b/o_sp_req` to `u_feed/g_scale.u_gen_scale_b/u_walk/copy_r`), 1,035 failing endpoints, worst hold slack +73.8 ps. Reset input: setup slack +100.7 ps, hold slack +161.8 ps. | `make synth BUILD=server`, `make sta BUILD=server` |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,167,111 cells, 367,932 flops, 396 RAM macros, 462,193 um2. Worst setup slack -235.2 ps (`u_feed/u_port_a/o_sp_req` to `u_feed/u_gen_b/u_walk/copy_r`), 905 failing endpoints, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +128.8 ps, hold slack +182.3 ps. | `make synth BUILD=edge`, `make sta BUILD=edge` |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (997 of 1,003 points), branches 98.8 % (1,891 of 1,914), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the eight-core `.ci/run` of this tree) |
-| Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33); the 29 killed rows run in CI and were all killed in both `.ci/run` measurements of this tree. m19 left the table when its line was gone, and m36 was drawn in its place. | `make mutants` |
+| Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33). The 29 killed rows run in CI, and all of them were killed in two `.ci/run` measurements of an earlier tree. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the four cycle budget and queue reset race tests of the server list pass on this tree. On the tree before the cycle budget start, the queue page's reset end and the log's drain were changed: the other 46 tests of the server list, the 30 tests of the server long list, all 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) pass, none fails. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
-| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC), 123 minutes, 5.2 GB. csr: 15,825 cells, setup +278.8 ps (WC) and +496.5 ps (BC), hold +18.8 ps (WC) and +35.8 ps (BC), 49 minutes, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,750 cells, setup +371.3 ps (WC) and +832.4 ps (BC), hold +17.1 ps (WC) and +33.1 ps (BC), 57 minutes, 7.7 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes, 8.6 GB. Each with no DRC violation, every net routed and no negative slack, with two cores on a shared machine. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB, also with no DRC violation and every net routed. seq, csr and ras were laid out on the tree before the cycle budget start, the queue page's reset end and the register log's drain were changed, and have not been laid out again since. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq csr ras cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the four cycle budget and queue reset race tests of the server list pass. The other 46 tests of the server list, the 30 tests of the server long list, the 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) have not been run on this tree. On an earlier tree they all passed. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
+| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC), 123 minutes, 5.2 GB. csr: 15,825 cells, setup +278.8 ps (WC) and +496.5 ps (BC), hold +18.8 ps (WC) and +35.8 ps (BC), 49 minutes, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,750 cells, setup +371.3 ps (WC) and +832.4 ps (BC), hold +17.1 ps (WC) and +33.1 ps (BC), 57 minutes, 7.7 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes, 8.6 GB. Each with no DRC violation, every net routed and no negative slack, with two cores on a shared machine. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB, also with no DRC violation and every net routed. seq, csr and ras were laid out on an earlier tree and have not been laid out on this tree. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq csr ras cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
 | Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,520 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 13 minutes 32 s together, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
-| Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
+| Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model, on an earlier tree | `make long` (top_mxfp4_super_tile) |
 
 ### Timing
 
 Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Every voter keeps three flops per bit on both builds.
 
-The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The unit rows of the edge column come from the tree before the cycle budget start, the queue reset changes and the scratchpad's reset gate were changed, and the whole-design rows of both columns from this tree. In the server column the rows of acc lane, post and wdma come from the tree before the bank hints between the feeder's ports were registered, and the other rows from the tree before the feeder's voted pass table and the accumulator's split were merged. The constraints hold no timing exception. The reset input is timed like every other input, with the same 30 % input budget, and `syn/report.py` fails the table on a negative or missing reset slack. On this tree the reset meets the clock in every unit and in the whole design, with setup +128.8 ps and hold +182.3 ps on the edge build and setup +100.7 ps and hold +161.8 ps on the server build. Before the scratchpad's response valid lost its reset gate, the reset missed by 25.2 ps (edge) and 137.8 ps (server) on the path through the scrubber and the bank arbiter's ready into the feeder.
+The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The whole-design rows of both columns are of this tree, and the unit rows of both columns come from earlier trees. The constraints hold no timing exception. The reset input is timed like every other input, with the same 30 % input budget, and `syn/report.py` fails the table on a negative or missing reset slack. On this tree the reset meets the clock in every unit and in the whole design, with setup +128.8 ps and hold +182.3 ps on the edge build and setup +100.7 ps and hold +161.8 ps on the server build.
 
 | unit | edge (ps) | edge worst path | server (ps) | server worst path |
 |---|---|---|---|---|
@@ -141,7 +141,7 @@ The table gives each unit's worst register-to-register slack at the slow corner 
 | array (cells as models) | +1,242.9 | `g_row[31].u_chk/o_bsum` to `check_mask_r` | +1,173.4 | same |
 | cmpl | +688.7 | `fail_slot` to `outstanding_r` | +581.8 | `fail_slot` to `cw_r` |
 | csr | +573.3 | queue event to `counter_value` | +399.5 | same |
-| feed | +274.2 | `u_ptr/copy_r` to `u_port_a/i_op` | -203.8 | pass table correction to `u_port_a/i_op` (before the voted pass table) |
+| feed | +274.2 | `u_ptr/copy_r` to `u_port_a/i_op` | -203.8 | pass table correction to `u_port_a/i_op` |
 | post | +488.9 | `u_in/read_ptr_r` to `g_lane[0].u_lane/i_value` | +198.8 | `u_out/read_ptr_r` to `out_beat` |
 | ras | +537.8 | `u_log/rd_ptr_r` to `u_log/job_entry` | +516.6 | `u_log/rd_ptr_r` to `u_log/job_head_r` |
 | rdma | +220.0 | `u_slots/busy_r` to `u_slots/pending_r` | +87.8 | `u_slots/live_r` to `u_track/next_r` |
@@ -151,7 +151,7 @@ The table gives each unit's worst register-to-register slack at the slow corner 
 | wdma | +232.3 | `u_read/u_dburst_fifo/u_prefetch/read_ptr_r` to `u_read/filled_r` | +227.7 | |
 | whole design | -235.2 | `u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter's ready into `u_feed/u_gen_b/u_walk/copy_r` (this tree) | -240.9 | `u_feed/u_port_b/o_sp_req` into `u_feed/g_scale.u_gen_scale_b/u_walk/copy_r` (this tree) |
 
-The edge build timed whole on this tree (`make synth BUILD=edge`, which runs `make sta BUILD=edge`; 26 minutes and 3.5 GB for synthesis and timing together) fails on 905 endpoints, with a total negative slack of -27,829.9 ps and a worst hold slack of +73.8 ps. Every failing path starts at the line address of a feeder port's scratchpad request, which the scratchpad folds into its bank, and the bank arbiter's ready for the other requesters follows from it. The paths end in operand generator B (-235.2 ps), the read engine's join FIFO (-81.4 ps), the accumulator's slot control (-69.9 ps) and the scratchpad's address register (-3.1 ps). On the tree before (-206.5 ps, 179 endpoints) the same chain was the worst, and the difference was not traced to one change.
+The edge build timed whole on this tree (`make synth BUILD=edge`, which runs `make sta BUILD=edge`; 26 minutes and 3.5 GB for synthesis and timing together) fails on 905 endpoints, with a total negative slack of -27,829.9 ps and a worst hold slack of +73.8 ps. Every failing path starts at the line address of a feeder port's scratchpad request, which the scratchpad folds into its bank, and the bank arbiter's ready for the other requesters follows from it. The paths end in operand generator B (-235.2 ps), the read engine's join FIFO (-81.4 ps), the accumulator's slot control (-69.9 ps) and the scratchpad's address register (-3.1 ps).
 
 Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed whole on this tree (`make -j2 synth BUILD=server STA_JOBS=2`, 56 minutes for synthesis and timing on a machine loaded by a CI run).
 
@@ -163,9 +163,9 @@ Every unit meets the clock register to register. With the port delays of the con
 | `abx_fv_walk` age (`a_walk`) | fv | smtbmc yices | unbounded (k-induction, depth 2) | 10 s |
 | `abx_fv_cmpl` prove (completion order across four queues) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 650 s (220 s of CPU) |
 | `abx_fv_cmpl_queue` prove (completion order per queue) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 42 s |
-| `abx_fv_ras` prove (nothing lost or duplicated across a queue reset, and no reset end in the cycle after a fault of the queue arrives at the log) | small | abc pdr | unbounded | 36 s before the reset-end property, about 9 s with it (`make fv-abx_fv_ras.prove` alone) |
+| `abx_fv_ras` prove (nothing lost or duplicated across a queue reset, and no reset end in the cycle after a fault of the queue arrives at the log) | small | abc pdr | unbounded | 36 s on an earlier tree, about 9 s on this tree (`make fv-abx_fv_ras.prove` alone) |
 
-The times were measured with `make -j 2 formal` on a shared machine (651 s of wall time, 436 s of CPU). Each harness also runs in Verilator with the same properties as concurrent assertions.
+The times were measured with `make -j 2 formal` on an earlier tree, on a shared machine (651 s of wall time, 436 s of CPU). Each harness also runs in Verilator with the same properties as concurrent assertions.
 
 ### Chain walker bounds
 
