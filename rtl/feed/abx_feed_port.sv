@@ -44,8 +44,7 @@ module abx_feed_port
 );
 
   localparam int unsigned OP_BITS = $bits(op_t);
-  localparam int unsigned REQ_BITS = OP_BITS + $bits(line_addr_t);
-  localparam int unsigned REQ_CHECK_W = ((REQ_BITS + DATA_W - 1) / DATA_W) * CHECK_W;
+  localparam int unsigned REQ_CHECK_W = ((OP_BITS + DATA_W - 1) / DATA_W) * CHECK_W;
 
   // The FIFO and the head register hold RSP_DEPTH responses together
   localparam int unsigned FIFO_DEPTH = RSP_DEPTH - 1;
@@ -89,21 +88,23 @@ module abx_feed_port
   bank_t                         next_bank_nxt;
   bank_t                         next_bank_r;
 
-  // Request window with check bits over each request. The control copy
-  // of the last and pass end flags wins over the stored ones, because the
-  // flags move to the older line when a chunk's last line passes it. The
-  // bank is a hint that only picks the order, so it has no check bits.
+  // Request window, each tag with check bits and each line address
+  // voted. The scratchpad's bank arbiter decides the other requesters'
+  // ready from this port's address, so the address leaves through a voter
+  // and a mux and not through a decoder. The control copy of the last and
+  // pass end flags wins over the stored ones, because the flags move to
+  // the older line when a chunk's last line passes it. The bank is a hint
+  // that only picks the order, so it is not protected.
   op_t                           req_op_r       [  REQ_SLOTS];
-  line_addr_t                    req_addr_r     [  REQ_SLOTS];
   logic       [ REQ_CHECK_W-1:0] req_check_r    [  REQ_SLOTS];
+  line_addr_t [   REQ_SLOTS-1:0] req_addr_nxt;
+  line_addr_t [   REQ_SLOTS-1:0] req_addr;
   bank_t                         bank_hint_r    [  REQ_SLOTS];
   bank_t                         bank_hint_nxt  [  REQ_SLOTS];
   logic       [ REQ_CHECK_W-1:0] req_check_in;
   op_t                           tag_out;
   logic       [  OP_CHECK_W-1:0] tag_check;
   op_t                           req_op_fixed   [  REQ_SLOTS];
-  line_addr_t                    req_addr_fixed [  REQ_SLOTS];
-  line_addr_t                    req_addr;
 
   // Read pipe
   op_t                           pipe_op_r      [SPAD_RD_LAT];
@@ -128,11 +129,11 @@ module abx_feed_port
   logic       [  LINE_BYTES-1:0] head_parity_r;
   line_t                         head_data_r;
 
-  // Encode the request as it is taken
+  // Encode the tag as it is taken
   abx_feed_ecc_enc #(
-      .WIDTH(REQ_BITS)
+      .WIDTH(OP_BITS)
   ) u_req_enc (
-      .i_data ({i_op, i_addr}),
+      .i_data (i_op),
       .o_check(req_check_in)
   );
 
@@ -144,19 +145,17 @@ module abx_feed_port
   assign sel = ctl.shown ? ctl.shown_sel : swap;
   assign sel_valid = ctl.req_valid[sel];
 
-  // Correct both requests on their way out, so that the choice comes after
+  // Correct both tags on their way out, so that the choice comes after
   // the correction
   for (genvar i = 0; i < REQ_SLOTS; i++) begin : g_req_dec
     abx_feed_ecc_dec #(
-        .WIDTH(REQ_BITS)
+        .WIDTH(OP_BITS)
     ) u_req_dec (
-        .i_data ({req_op_r[i], req_addr_r[i]}),
+        .i_data (req_op_r[i]),
         .i_check(req_check_r[i]),
-        .o_data ({req_op_fixed[i], req_addr_fixed[i]})
+        .o_data (req_op_fixed[i])
     );
   end
-
-  assign req_addr = req_addr_fixed[sel];
 
   // End markers skip the scratchpad but keep their place in the pipe
   assign issue = sel_valid && (ctl.req_end[sel] || i_sp_ready);
@@ -224,17 +223,37 @@ module abx_feed_port
   always_ff @(posedge i_clk) begin
     if (issue && !sel) begin
       req_op_r[0]    <= req_op_r[1];
-      req_addr_r[0]  <= req_addr_r[1];
       req_check_r[0] <= req_check_r[1];
     end
     for (int i = 0; i < REQ_SLOTS; i++) begin
       if (load[i]) begin
         req_op_r[i]    <= i_op;
-        req_addr_r[i]  <= i_addr;
         req_check_r[i] <= req_check_in;
       end
     end
   end
+
+  // Move the addresses the same way, in voted registers
+  always_comb begin
+    req_addr_nxt = req_addr;
+    if (issue && !sel) begin
+      req_addr_nxt[0] = req_addr[1];
+    end
+    for (int i = 0; i < REQ_SLOTS; i++) begin
+      if (load[i]) begin
+        req_addr_nxt[i] = i_addr;
+      end
+    end
+  end
+
+  abx_vote #(
+      .WIDTH(REQ_SLOTS * $bits(line_addr_t))
+  ) u_addr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (req_addr_nxt),
+      .o_q    (req_addr)
+  );
 
   // Move the bank hints with their requests
   always_comb begin
@@ -288,7 +307,7 @@ module abx_feed_port
     o_sp_req       = '0;
     o_sp_req.we    = 1'b0;
     o_sp_req.cw_en = '0;
-    o_sp_req.addr  = req_addr;
+    o_sp_req.addr  = req_addr[sel];
   end
 
   // Send the corrected tag with the flags of its place in the order, and

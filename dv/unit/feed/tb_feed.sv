@@ -1263,8 +1263,8 @@ module tb_feed;
             u_dut.u_port_a.req_op_r[0][b] ^= 1'b1;
           end
           1: begin
-            b = $urandom_range($bits(u_dut.u_port_a.req_addr_r[0]) - 1);
-            u_dut.u_port_a.req_addr_r[0][b] ^= 1'b1;
+            b = $urandom_range($bits(u_dut.u_port_a.req_addr) - 1);
+            u_dut.u_port_a.u_addr.copy_r[$urandom_range(2)][b] ^= 1'b1;
           end
           default: begin
             b = $urandom_range($bits(u_dut.u_port_b.req_check_r[0]) - 1);
