@@ -81,8 +81,6 @@ module abx_feed_port
   logic       [   REQ_SLOTS-1:0] kept_end;
   logic                          load_slot;
   logic       [   REQ_SLOTS-1:0] load;
-  logic                          swap_nxt;
-  logic                          sel_nxt;
   logic                          next_valid_nxt;
   logic                          next_valid_r;
   bank_t                         next_bank_nxt;
@@ -276,13 +274,65 @@ module abx_feed_port
 
   // Choose the next cycle's line ahead, from the next window and the next
   // avoid bank, and register its bank for the other feeder port. The other
-  // port then never waits in a cycle for this port's choice.
-  assign swap_nxt = i_avoid_nxt_valid && ctl_nxt.req_valid == '1 && !ctl_nxt.req_last[0] &&
-      !ctl_nxt.req_end[1] && bank_hint_nxt[0] == i_avoid_nxt_bank &&
-      bank_hint_nxt[1] != i_avoid_nxt_bank;
-  assign sel_nxt = ctl_nxt.shown ? ctl_nxt.shown_sel : swap_nxt;
-  assign next_valid_nxt = ctl_nxt.req_valid[sel_nxt] && !ctl_nxt.req_end[sel_nxt];
-  assign next_bank_nxt = bank_hint_nxt[sel_nxt];
+  // port then never waits in a cycle for this port's choice. The choice is
+  // made for both outcomes of the line shown now, so that the scratchpad's
+  // ready, which follows the other requesters' addresses, only picks one.
+  for (genvar outcome = 0; outcome < 2; outcome++) begin : g_ahead
+    logic                  issued;
+    logic                  taken;
+    logic                  slot;
+    logic  [REQ_SLOTS-1:0] valid;
+    logic                  older_last;
+    logic  [REQ_SLOTS-1:0] marker;
+    bank_t                 hint       [REQ_SLOTS];
+    logic                  swap_ahead;
+    logic                  sel_ahead;
+    logic                  next_valid;
+    bank_t                 next_bank;
+
+    assign issued = outcome != 0;
+
+    always_comb begin
+      // Pack the window as the issue would
+      valid      = ctl.req_valid;
+      older_last = ctl.req_last[0];
+      marker     = ctl.req_end;
+      hint       = bank_hint_r;
+      if (issued && !sel) begin
+        valid      = {1'b0, ctl.req_valid[1]};
+        older_last = ctl.req_last[1];
+        marker     = {1'b0, ctl.req_end[1]};
+        hint[0]    = bank_hint_r[1];
+      end else if (issued) begin
+        valid      = {1'b0, ctl.req_valid[0]};
+        older_last = ctl.req_last[1];
+        marker     = {1'b0, ctl.req_end[0]};
+      end
+
+      // Add the line that the generator hands over
+      taken = i_op_valid && (!ctl.req_valid[1] || issued) &&
+          (ctl.reserved < RSP_COUNT_W'(RSP_DEPTH));
+      slot = valid[0];
+      if (taken) begin
+        valid[slot]  = 1'b1;
+        marker[slot] = i_op.kind == OP_END;
+        hint[slot]   = bank_of(i_addr);
+        if (!slot) begin
+          older_last = i_op.last;
+        end
+      end
+
+      // Pick the line to show
+      swap_ahead = i_avoid_nxt_valid && valid == '1 && !older_last && !marker[1] &&
+          hint[0] == i_avoid_nxt_bank && hint[1] != i_avoid_nxt_bank;
+      sel_ahead = (sel_valid && !issued) ? sel : swap_ahead;
+      next_valid = valid[sel_ahead] && !marker[sel_ahead];
+      next_bank = hint[sel_ahead];
+    end
+  end
+
+  assign next_valid_nxt = issue ? g_ahead[1].next_valid : g_ahead[0].next_valid;
+  assign next_bank_nxt  = issue ? g_ahead[1].next_bank : g_ahead[0].next_bank;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -432,6 +482,16 @@ module abx_feed_port
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
+
+  // The line chosen ahead is the one the stepped window shows
+  logic check_swap;
+  logic check_sel;
+  assign check_swap = i_avoid_nxt_valid && ctl_nxt.req_valid == '1 && !ctl_nxt.req_last[0] &&
+      !ctl_nxt.req_end[1] && bank_hint_nxt[0] == i_avoid_nxt_bank &&
+      bank_hint_nxt[1] != i_avoid_nxt_bank;
+  assign check_sel = ctl_nxt.shown ? ctl_nxt.shown_sel : check_swap;
+  assert property (next_valid_nxt == (ctl_nxt.req_valid[check_sel] && !ctl_nxt.req_end[check_sel]));
+  assert property (next_valid_nxt |-> next_bank_nxt == bank_hint_nxt[check_sel]);
 
   // Scratchpad request held until accepted
   assert property (o_sp_valid && !i_sp_ready |=> o_sp_valid && $stable(o_sp_req));
