@@ -39,22 +39,22 @@ module abx_feed_gen
     logic [INDEX_W-1:0] index;
   } walk_t;
 
-  walk_t                  walk_nxt;
-  walk_t                  walk;
+  walk_t                   walk_nxt;
+  walk_t                   walk;
 
-  logic                   mx;
-  logic                   pair;
-  logic                   scale_phase;
-  logic                   marker;
-  logic [    INDEX_W-1:0] count;
-  logic [    INDEX_W-1:0] elems;
-  logic [    CHUNK_W-1:0] chunk_final;
-  logic [      BLOCK_W:0] blocks;
-  logic                   op_last;
-  logic [ADDR_CALC_W-1:0] row;
-  logic [ADDR_CALC_W-1:0] line;
-  logic [   OFFSET_W-1:0] tile_bytes;
-  logic                   take;
+  logic                    mx;
+  logic                    pair;
+  logic                    scale_phase;
+  logic                    marker;
+  logic  [    INDEX_W-1:0] count;
+  logic  [    INDEX_W-1:0] elems;
+  logic  [    CHUNK_W-1:0] chunk_final;
+  logic  [      BLOCK_W:0] blocks;
+  logic                    op_last;
+  logic  [ADDR_CALC_W-1:0] row;
+  logic  [ADDR_CALC_W-1:0] line;
+  logic  [   OFFSET_W-1:0] tile_bytes;
+  logic                    take;
 
   assign mx = FP_ENABLE && i_view.fmt == FMT_MXFP4;
   assign pair = is_pair(i_view.fmt);
@@ -131,22 +131,25 @@ module abx_feed_gen
   assign take = o_op_valid && i_op_ready;
   assign o_pass_done = take && o_op.pass_end;
 
-  // Step line by line, chunk by chunk
+  // Step line by line, chunk by chunk. The ready comes late through the
+  // scratchpad's bank arbiter, so the step is kept apart from its select,
+  // which stops synthesis from folding the handshake into the increment as
+  // a carry in.
+  (* keep *) walk_t walk_step;
+
   always_comb begin
-    walk_nxt = walk;
-    if (take) begin
-      if (o_op.pass_end) begin
-        walk_nxt = '0;
-      end else begin
-        if (op_last) begin
-          walk_nxt.index = '0;
-          walk_nxt.chunk = walk.chunk + 1'b1;
-        end else begin
-          walk_nxt.index = walk.index + 1'b1;
-        end
-      end
+    walk_step = walk;
+    if (o_op.pass_end) begin
+      walk_step = '0;
+    end else if (op_last) begin
+      walk_step.index = '0;
+      walk_step.chunk = walk.chunk + 1'b1;
+    end else begin
+      walk_step.index = walk.index + 1'b1;
     end
   end
+
+  assign walk_nxt = take ? walk_step : walk;
 
   abx_vote #(
       .WIDTH($bits(walk_t))
