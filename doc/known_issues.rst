@@ -33,24 +33,6 @@ Targets not met or not measured
 
    * - Target
      - Status
-   * - 575 MHz (1.74 ns) on ASAP7
-     - Missed. The edge build, timed whole at the slow corner
-       (``make synth BUILD=edge``) on this tree, misses by 235.2 ps with
-       905 failing endpoints. Its reset input,
-       timed like every other input, meets the clock (+128.8 ps setup,
-       +182.3 ps hold). Every failing path starts in the feeder, and
-       the worst ones at the line address of one feeder port's scratchpad
-       request. The address reaches the scratchpad bank arbiter, whose ready
-       for the other requesters follows from it, and a feeder port's operand
-       ready follows its scratchpad ready. The paths end in the other port's
-       operand generator, the feeder's pointer register, the accumulator and
-       the read engine's join FIFO. Every unit meets the clock register to
-       register.
-       The server build timed whole on this tree (``make synth
-       BUILD=server``) misses by 240.9 ps with 1,035 failing endpoints, on
-       the same chain from a feeder port's scratchpad request into the
-       feeder's scale operand generator, and its reset input meets the clock
-       (+100.7 ps setup, +161.8 ps hold, the scratchpad alone +560.7 ps).
    * - One beat a cycle from the read engine at 250-cycle latency
      - One queue reaches 0.859 beats a cycle (server) because one queue may
        hold at most 32 of the 64 tracker entries, which keeps a queue with
@@ -101,13 +83,11 @@ Weaknesses found by review, probes and unit tests
      - Every read of a voted register passes through a majority gate, also
        on paths into the output-row and scratchpad-address adders. The lane
        stash adds two majority gates (read pointer, then the entry's slot)
-       before the pop decision. The server accumulator lane alone, with two
-       fold paths and the converter in separate stages, meets the clock with
-       +17.5 ps, its worst path at the join of the two half sums (synthesized
-       with ``syn/synth.tcl`` and timed with ``syn/sta.tcl`` on the lane
-       alone). The accumulator as a whole has not been timed, nor have the
-       voted hold and preload request registers added to its writeback,
-       stream and preload paths.
+       before the pop decision. The accumulator, timed whole with its lanes
+       as models, meets the clock register to register with +268.4 ps (edge)
+       and +178.1 ps (server), and its lane alone with +173.6 ps and
+       +312.1 ps, the lane's worst path at the join of the two half sums
+       (``make synth``).
    * - Feeder registers without protection
      - The per-context idle countdowns only move the idle report when upset.
        An upset in a poison report register gives a spurious UNCORRECTABLE
@@ -182,10 +162,10 @@ Weaknesses found by review, probes and unit tests
    * - Pass number check at a block's first column
      - A half skips ahead to a later queued pass only when the block's first
        two drains carry the same pass number, so the drain input reaches
-       the owner selection in the same cycle. The edge build timed whole
-       passes on those paths. The accumulator lane alone misses by 50.0 ps
-       from its drain port with the constraints' input delay
-       (``syn/report.py``). The server build has not been timed with it.
+       the owner selection in the same cycle. Both builds timed whole pass
+       on those paths. The accumulator lane alone misses by 10.2 ps (edge)
+       and 6.5 ps (server) from its drain and slot ports with the
+       constraints' input delay (``syn/report.py``).
    * - Unit test scripts
      - Every unit testbench script builds and runs through the shared runner
        ``dv/unit/run_unit.sh``. The accumulator testbench's own code
@@ -251,14 +231,12 @@ Features and sign-off steps not yet built
   ``make formal``.
 - Layout (``make pnr``): seq, csr, ras and cmpl have been laid out at the
   layout build's sizes, and array at the reduced layout sizes, and each meets
-  every criterion. seq, csr and ras were laid out on an earlier tree and have
-  not been laid out on this tree, so their layout figures and sign-off are
-  not those of this tree. post, ring, acc, rdma, wdma, feed and spad have not
-  been laid out. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
+  every criterion (README). post, ring, acc, rdma, wdma, feed and spad have
+  not been laid out. At the reduced layout sizes (``ABX_BUILD_PNR_MIN``: 2 x 8
   array, integer formats, one post lane, four banks, and the smaller read
   engine, write engine and feeder buffers of that build) the flow's synthesis
-  step gives post 33,619 cells, ring 39,339, acc 48,672, rdma 50,921, wdma
-  56,479, feed 60,398 and spad 62,490, and none of them has been laid out.
+  step gives post 35,509 cells, ring 39,339, acc 48,672, rdma 51,453, wdma
+  56,479, feed 57,262 and spad 62,709, and none of them has been laid out.
   The bulk of acc, rdma, wdma, feed and spad grows with the line width and
   the array, not with a queue or buffer depth: the
   realignment and strobe shifters, the feeder's transpose buffers, the

@@ -66,19 +66,19 @@ The unit testbenches run in `make test` on the small build with coverage instrum
 
 The server list on the server build (suite top_server, `dv/tests/server.list`) runs in `make long` and not in `make test`, because its testbench takes about 20 minutes to compile. Every test of that list also runs in CI on the wide build. The longest test on the server build, top_port_limits of the server long list (`dv/tests/server_long.list`), takes 2,630,664 cycles and ran 4,870 s at about 540 cycles a second on an earlier tree.
 
-`.ci/run` has not been run on two cores on this tree. On an earlier tree, `taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,647 s of wall time (94.1 minutes, target 100) and 9,866 s of CPU time (user and system, `/usr/bin/time -v`), with 1,927 passed and 0 failed, while other builds and simulations kept the other six cores busy (load average above 30) and memory short. The lane of lint, elab, formal and mutants ended after 3,497 s, and the test lane set the total. The table below gives that run's figures.
+`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,007 s of wall time (83.5 minutes, limit 120) and 8,849 s of CPU time (user and system, `/usr/bin/time -v`), with 1,956 passed and 0 failed, and its largest process peaked at 5.5 GB. It ran at commit 2294b2c, which has the test lists of this tree, while layouts and a synthesis kept the other six cores busy. The lane of lint, elab, formal and mutants ended after 2,639 s, and the test lane set the total. The table below gives that run's figures.
 
-| CI target or build, two-core run on an earlier tree | compile | whole |
+| CI target or suite, two-core run | wall | CPU |
 |---|---|---|
-| top_small (small, fault-injection testbench with coverage) | 343 s wall, 341 s CPU | 913 s wall, 881 s CPU, 109 of 109 pass |
-| top_wide (wide) | 706 s wall, 495 s CPU | 874 s wall, 630 s CPU, 46 of 46 pass |
-| top_edge (edge) | 276 s wall, 305 s CPU | 1,213 s wall, 1,125 s CPU, 79 of 79 pass |
-| test (the three suites above and the unit testbenches) | | 5,643 s wall, 6,522 s CPU |
-| mutants (29 rows) | | 2,585 s wall, 2,416 s CPU |
-| elab | | 363 s wall, 359 s CPU |
-| formal | | 395 s wall, 408 s CPU |
-| lint | | 154 s wall, 154 s CPU |
-| coverage (reads the data of test) | | 4 s |
+| top_small (small, fault-injection testbench with coverage), 113 of 113 pass | 1,066 s | 954 s |
+| top_wide (wide), 50 of 50 pass | 534 s | 530 s |
+| top_edge (edge), 83 of 83 pass | 1,146 s | 1,151 s |
+| test (the three suites above and the unit testbenches) | 4,996 s | 6,112 s |
+| mutants (29 rows) | 1,877 s | 1,953 s |
+| elab | 319 s | 318 s |
+| formal | 313 s | 324 s |
+| lint | 130 s | 130 s |
+| coverage (reads the data of test) | 7 s | 6 s |
 
 | target | what it runs | in CI |
 |---|---|---|
@@ -117,14 +117,14 @@ Each figure below names the target or script that measured it. Targets that are 
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.859 beats a cycle (server), 0.890 (edge) | `dv/unit/rdma/run.sh` |
 | Write engine, INT8 D rows of a row block, 250-cycle B latency, 10 % ready backpressure | 0.576 beats a cycle (server), 0.453 (edge) | `dv/unit/wdma/run.sh` (store_throughput) |
 | Scratchpad, pass access pattern with all eight ports active (accumulator writeback and preload at once, feeder scale reads), and every requester on one bank | Pass pattern 6.33 lines a cycle (server), 6.64 (small), 5.72 (edge, no scale reads), worst wait 6 cycles. One bank: worst wait 24 cycles against a bound of 27. | `dv/unit/spad/run.sh` |
-| Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,392,683 cells, 1,271,158 flops, 1,585 RAM macros, 1,753,889 um2. Worst setup slack -240.9 ps (`u_feed/u_port_b/o_sp_req` to `u_feed/g_scale.u_gen_scale_b/u_walk/copy_r`), 1,035 failing endpoints, worst hold slack +73.8 ps. Reset input: setup slack +100.7 ps, hold slack +161.8 ps. | `make synth BUILD=server`, `make sta BUILD=server` |
-| Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,167,111 cells, 367,932 flops, 396 RAM macros, 462,193 um2. Worst setup slack -235.2 ps (`u_feed/u_port_a/o_sp_req` to `u_feed/u_gen_b/u_walk/copy_r`), 905 failing endpoints, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +128.8 ps, hold slack +182.3 ps. | `make synth BUILD=edge`, `make sta BUILD=edge` |
+| Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,391,925 cells, 1,271,326 flops, 1,585 RAM macros, 1,754,012 um2. Worst setup slack +67.2 ps (`u_ras/g_ctx[3].u_ctx/o_abort` to `u_seq/run_r`), no failing endpoint, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +118.6 ps, hold slack +161.8 ps. | `make -j2 synth BUILD=server STA_JOBS=2` (runs `make sta BUILD=server`) |
+| Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,170,191 cells, 368,036 flops, 396 RAM macros, 462,641 um2. Worst setup slack +64.7 ps (`u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter's ready into `u_feed/u_port_b`), no failing endpoint, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +162.5 ps, hold slack +182.3 ps. | `make synth BUILD=edge` (runs `make sta BUILD=edge`) |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (997 of 1,003 points), branches 98.8 % (1,891 of 1,914), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the eight-core `.ci/run` of this tree) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33). The 29 killed rows run in CI, and all of them were killed in two `.ci/run` measurements of an earlier tree. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
 | Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the four cycle budget and queue reset race tests of the server list pass. The other 46 tests of the server list, the 30 tests of the server long list, the 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) have not been run on this tree. On an earlier tree they all passed. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
-| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,665 cells, worst setup slack +254.5 ps (WC) and +495.5 ps (BC), worst hold slack +15.7 ps (WC) and +32.8 ps (BC), 123 minutes, 5.2 GB. csr: 15,825 cells, setup +278.8 ps (WC) and +496.5 ps (BC), hold +18.8 ps (WC) and +35.8 ps (BC), 49 minutes, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,750 cells, setup +371.3 ps (WC) and +832.4 ps (BC), hold +17.1 ps (WC) and +33.1 ps (BC), 57 minutes, 7.7 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes, 8.6 GB. Each with no DRC violation, every net routed and no negative slack, with two cores on a shared machine. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB, also with no DRC violation and every net routed. seq, csr and ras were laid out on an earlier tree and have not been laid out on this tree. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq csr ras cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
-| Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 543,520 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 13 minutes 32 s together, 6.0 GB peak. | `make gl` |
+| Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,763 cells, worst setup slack +254.3 ps (WC) and +495.1 ps (BC), worst hold slack +23.2 ps (WC) and +40.6 ps (BC), 38 minutes with three cores, 5.6 GB. csr: 15,780 cells, setup +274.4 ps (WC) and +489.3 ps (BC), hold +25.5 ps (WC) and +38.0 ps (BC), 48 minutes with two cores, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,834 cells, setup +246.8 ps (WC) and +779.3 ps (BC), hold +22.1 ps (WC) and +34.8 ps (BC), 42 minutes with three cores, 7.5 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes with two cores, 8.6 GB. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB. Each with no DRC violation, every net routed and no negative slack, on a shared machine. On this tree `pnr/run.sh` finds the inputs of seq, csr and ras (the unit's preprocessed sources, the settings, the SDC, the report script and the tool versions) equal to those of their layouts and reports them up to date. The source files, the SDC, the report script and the config of cmpl and array are unchanged since their layouts. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq ras" PNR_CORES=3`, `make pnr PNR_UNITS="csr cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
+| Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 544,423 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 25 minutes 51 s together on a loaded machine, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
 | Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model, on an earlier tree | `make long` (top_mxfp4_super_tile) |
 
@@ -132,40 +132,40 @@ Each figure below names the target or script that measured it. Targets that are 
 
 Yosys runs once for the shared modules (the MAC cell and the other repeated modules, each synthesized once), once for each unit and once for the top with the units as black boxes, and the parts are joined into one netlist. Every adder is built as a Kogge-Stone prefix tree, because with Yosys's default adder map ABC rebuilt long carries as a ripple of majority gates. Every voter keeps three flops per bit on both builds.
 
-The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The whole-design rows of both columns are of this tree, and the unit rows of both columns come from earlier trees. The constraints hold no timing exception. The reset input is timed like every other input, with the same 30 % input budget, and `syn/report.py` fails the table on a negative or missing reset slack. On this tree the reset meets the clock in every unit and in the whole design, with setup +128.8 ps and hold +182.3 ps on the edge build and setup +100.7 ps and hold +161.8 ps on the server build.
+The table gives each unit's worst register-to-register slack at the slow corner against 1.74 ns, timed whole with its repeated modules as timing models, and the whole design timed flat with the port delays of the constraints only at its own ports. The constraints hold no timing exception. The reset input is timed like every other input, with the same 30 % input budget, and `syn/report.py` fails the table on a negative or missing reset slack. The reset meets the clock in every unit and in the whole design on both builds.
 
 | unit | edge (ps) | edge worst path | server (ps) | server worst path |
 |---|---|---|---|---|
-| acc (lanes as models) | +166.5 | `u_slots/u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` | +161.6 | `u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` |
-| acc lane alone | +174.8 | `g_half[0].u_half/col_r` to `half_sum` | +227.2 | `block_sum` register to `half_sum` |
-| array (cells as models) | +1,242.9 | `g_row[31].u_chk/o_bsum` to `check_mask_r` | +1,173.4 | same |
+| acc (lanes as models) | +268.4 | `u_slots/u_ctl/copy_r` to `g_lane[0].u_lane/i_slot` | +178.1 | same |
+| acc lane alone | +173.6 | into `half_sum` | +312.1 | into `half_sum` |
+| array (cells as models) | +1,242.9 | `g_row[31].u_chk/o_bsum` to `check_mask_r` | +1,131.8 | `g_row[55].u_chk/o_a` to `check_mask_r` |
 | cmpl | +688.7 | `fail_slot` to `outstanding_r` | +581.8 | `fail_slot` to `cw_r` |
 | csr | +573.3 | queue event to `counter_value` | +399.5 | same |
-| feed | +274.2 | `u_ptr/copy_r` to `u_port_a/i_op` | -203.8 | pass table correction to `u_port_a/i_op` |
+| feed | +185.0 | `u_ptr/copy_r` to `u_port_a/i_op` | +169.0 | `u_ptr/copy_r` to `u_port_b/i_op` |
 | post | +488.9 | `u_in/read_ptr_r` to `g_lane[0].u_lane/i_value` | +198.8 | `u_out/read_ptr_r` to `out_beat` |
-| ras | +537.8 | `u_log/rd_ptr_r` to `u_log/job_entry` | +516.6 | `u_log/rd_ptr_r` to `u_log/job_head_r` |
-| rdma | +220.0 | `u_slots/busy_r` to `u_slots/pending_r` | +87.8 | `u_slots/live_r` to `u_track/next_r` |
+| ras | +538.4 | `u_log/rd_ptr_r` to `u_log/job_entry` | +551.1 | `u_log/rd_ptr_r` to `u_log/job_head_r` |
+| rdma | +248.8 | `g_gen[3].u_gen/o_burst` to `u_slots/pending_r` | +144.4 | `u_slots/busy_r` to `u_slots/pending_r` |
 | ring | +261.1 | `u_poll/own_err` to `u_poll/fetched_r` | +99.9 | same |
-| seq | +409.4 | `u_issue/ent_valid_r` to `half_cnt_r` | +408.0 | same |
-| spad | +710.6 | response address to the bank address | +506.4 | response valid to `u_corr/count_r` |
-| wdma | +232.3 | `u_read/u_dburst_fifo/u_prefetch/read_ptr_r` to `u_read/filled_r` | +227.7 | |
-| whole design | -235.2 | `u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter's ready into `u_feed/u_gen_b/u_walk/copy_r` (this tree) | -240.9 | `u_feed/u_port_b/o_sp_req` into `u_feed/g_scale.u_gen_scale_b/u_walk/copy_r` (this tree) |
+| seq | +342.7 | `u_issue/ent_valid_r` to `half_cnt_r` | +409.0 | same |
+| spad | +699.3 | response address to the bank address | +534.9 | response valid to `u_corr/count_r` |
+| wdma | +198.3 | `u_read/u_dburst_fifo/u_prefetch/read_ptr_r` to `u_read/filled_r` | +261.4 | row input to the D burst FIFO |
+| whole design | +64.7 | `u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter into `u_feed/u_port_b/i_sp_ready` | +67.2 | `u_ras/g_ctx[3].u_ctx/o_abort` to `u_seq/run_r` |
 
-The edge build timed whole on this tree (`make synth BUILD=edge`, which runs `make sta BUILD=edge`; 26 minutes and 3.5 GB for synthesis and timing together) fails on 905 endpoints, with a total negative slack of -27,829.9 ps and a worst hold slack of +73.8 ps. Every failing path starts at the line address of a feeder port's scratchpad request, which the scratchpad folds into its bank, and the bank arbiter's ready for the other requesters follows from it. The paths end in operand generator B (-235.2 ps), the read engine's join FIFO (-81.4 ps), the accumulator's slot control (-69.9 ps) and the scratchpad's address register (-3.1 ps).
+`make synth BUILD=edge` from an empty build folder took 26 minutes for synthesis and timing together, and `make -j2 synth BUILD=server STA_JOBS=2` 54 minutes, on a machine that ran layouts and simulations beside them. On the server build the next worst path of the whole design (+80.3 ps) runs from a feeder port's scratchpad request into the feeder's pointer register.
 
-Every unit meets the clock register to register. With the port delays of the constraints at their own ports, the accumulator (-78.2 ps), its lane (-50.0 ps), the scratchpad (-10.8 ps) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there. The server build was timed whole on this tree (`make -j2 synth BUILD=server STA_JOBS=2`, 56 minutes for synthesis and timing on a machine loaded by a CI run).
+The chain that sets the worst slack of the edge build runs from a feeder port's line address through the scratchpad's bank hash and arbiter to the other requesters' ready. Each feeder port presents its address from a voted register through one line choice, chooses the next cycle's line for both outcomes of its shown request, and its operand generator takes a step with the handshake as the last select. With the port delays of the constraints at their own ports, the accumulator (-38.3 ps edge, -31.1 ps server), its lane (-10.2 ps edge, -6.5 ps server), the scratchpad (-10.8 ps edge) and post's FP multiplier (-204.9 ps) fall short, each on a path from an input port (`syn/report.py`). The flat timing replaces those budgets with the real drivers, and none of those paths fails there.
 
 ### Formal proofs
 
 | harness, task | build | engine | depth | time in `make -j 2 formal` |
 |---|---|---|---|---|
-| `abx_fv_walk` prove (`a_grant`, `a_read`, `a_reads`, `a_rows_fair`, `a_rows_job`, `a_fail_report`, `a_hold`) | fv | abc pdr | unbounded | 254 s (83 s of CPU) |
-| `abx_fv_walk` age (`a_walk`) | fv | smtbmc yices | unbounded (k-induction, depth 2) | 10 s |
-| `abx_fv_cmpl` prove (completion order across four queues) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 650 s (220 s of CPU) |
-| `abx_fv_cmpl_queue` prove (completion order per queue) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 42 s |
-| `abx_fv_ras` prove (nothing lost or duplicated across a queue reset, and no reset end in the cycle after a fault of the queue arrives at the log) | small | abc pdr | unbounded | 36 s on an earlier tree, about 9 s on this tree (`make fv-abx_fv_ras.prove` alone) |
+| `abx_fv_walk` prove (`a_grant`, `a_read`, `a_reads`, `a_rows_fair`, `a_rows_job`, `a_fail_report`, `a_hold`) | fv | abc pdr | unbounded | 85 s |
+| `abx_fv_walk` age (`a_walk`) | fv | smtbmc yices | unbounded (k-induction, depth 2) | 3 s |
+| `abx_fv_cmpl` prove (completion order across four queues) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 215 s |
+| `abx_fv_cmpl_queue` prove (completion order per queue) | small | smtbmc bitwuzla | unbounded (k-induction, depth 1) | 13 s |
+| `abx_fv_ras` prove (nothing lost or duplicated across a queue reset, and no reset end in the cycle after a fault of the queue arrives at the log) | small | abc pdr | unbounded | 13 s |
 
-The times were measured with `make -j 2 formal` on an earlier tree, on a shared machine (651 s of wall time, 436 s of CPU). Each harness also runs in Verilator with the same properties as concurrent assertions.
+`make -j 2 formal` took 216 s of wall time and 426 s of CPU on two cores, while other builds ran on the other six. Each harness also runs in Verilator with the same properties as concurrent assertions.
 
 ### Chain walker bounds
 
