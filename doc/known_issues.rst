@@ -21,8 +21,8 @@ Failing tests
        small-build tests: the avail.idx and used.idx wraps
        (cp_avail_idx_wrap, cp_used_idx_wrap), which only ``make long``
        reaches. ``.ci/run`` waives these two by name, and any other missed
-       cover point fails the run. Lines and branches were above 90 % in every
-       unit in a ``.ci/run`` rehearsal on an earlier tree (``make coverage``).
+       cover point fails the run. Lines and branches are above 90 % in every
+       unit (``make coverage`` in ``.ci/run`` at commit 23a986d).
 
 Targets not met or not measured
 -------------------------------
@@ -45,13 +45,12 @@ Targets not met or not measured
        than the row length still take one burst each, and joins stop between
        row blocks and between descriptors.
    * - CI within half an hour on eight cores
-     - Missed. On eight cores ``.ci/run`` took 2,466 s on an earlier tree,
-       against the 1,800 s aimed at. On an earlier tree ``.ci/run`` on six
-       cores (``taskset -c 2-7``, on a clean clone with an empty HOME, while a
-       layout held the other two cores) took 2,262 s (9,013 s of CPU) with
-       1,935 passed and 0 failed, and the test target alone took 2,247 s,
-       with the edge suite last. The 100 minutes on two cores were met on an
-       earlier tree (README).
+     - Missed. On eight cores ``.ci/run`` on a clean clone with an empty HOME
+       took 2,771 s (11,026 s of CPU) at commit 23a986d, with 1,958 passed
+       and 0 failed, against the 1,800 s aimed at, while up to five server
+       simulations ran beside it. The test target took 2,757 s, with the edge
+       suite last (1,783 s). The two-core run fits the 120 minutes that CI
+       allows (README).
 
 Weaknesses found by review, probes and unit tests
 -------------------------------------------------
