@@ -112,14 +112,14 @@ Weaknesses found by review, probes and unit tests
        same job do not wait (``CONFIGS=edge dv/unit/acc/run.sh``, slot test).
    * - Faulted-queue idle figure
      - On the edge and server builds top_fault_isolation_figures prints a
-       negative idle time for the faulted queue (-190 and -223 cycles),
+       negative idle time for the faulted queue (-194 and -148 cycles),
        because its last used.idx B response comes before the last response to
        its own dead reads. The test counts the queue as idle at that response.
    * - Server simulation speed
-     - The flat server testbench runs at 490 to 650 cycles a second on a
-       machine with a load average of 7 to 16 (``make long``, server long
-       list), because Verilator emits the MAC cell's code once per instance,
-       and top_port_limits takes 2.6 million cycles (81 minutes). The hierarchical
+     - The flat server testbench runs at about 240 to 540 cycles a second on
+       a loaded machine (``make long``, server long list), because Verilator
+       emits the MAC cell's code once per instance, and top_port_limits takes
+       2.6 million cycles (115 minutes at 382 cycles a second). The hierarchical
        build (``ABX_HIER=1``) compiles each repeated cell once, but it ran
        top_fp_drain_spacing at 44 cycles a second against 215 for the flat
        build, started side by side, so it stays off by default.

@@ -64,7 +64,7 @@ CI runs three builds at the top level:
 
 The unit testbenches run in `make test` on the small build with coverage instrumentation and without C++ optimization, and on the edge and server builds optimized. `make coverage` in CI reads the data of suite top_small and of the units' small builds instead of building and running them again, so one build serves both targets.
 
-The server list on the server build (suite top_server, `dv/tests/server.list`) runs in `make long` and not in `make test`, because its testbench takes about 20 minutes to compile. Every test of that list also runs in CI on the wide build. The longest test on the server build, top_port_limits of the server long list (`dv/tests/server_long.list`), takes 2,630,664 cycles and ran 4,870 s at about 540 cycles a second on an earlier tree.
+The server list on the server build (suite top_server, `dv/tests/server.list`) runs in `make long` and not in `make test`, because its testbench takes about 20 minutes to compile. Every test of that list also runs in CI on the wide build. The longest test on the server build, top_port_limits of the server long list (`dv/tests/server_long.list`), takes 2,630,665 cycles and ran 6,894 s at about 380 cycles a second on a loaded machine.
 
 `taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,007 s of wall time (83.5 minutes, limit 120) and 8,849 s of CPU time (user and system, `/usr/bin/time -v`), with 1,956 passed and 0 failed, and its largest process peaked at 5.5 GB. It ran at commit 2294b2c, which has the test lists of this tree, while layouts and a synthesis kept the other six cores busy. The lane of lint, elab, formal and mutants ended after 2,639 s, and the test lane set the total. The table below gives that run's figures.
 
@@ -105,13 +105,13 @@ Each figure below names the target or script that measured it. Targets that are 
 
 | measurement | result | measured by |
 |---|---|---|
-| MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 94.0 % (139,417 cycles) / 95.6 % (137,102) / 92.0 % (142,522) / 93.9 % (139,649), target 85 % (at most 154,202 cycles). E4M3 93.9 / 95.1 / 92.3 / 93.5 %, INT4 88.8 / 91.7 / 83.1 / 88.9 %, MXFP4 81.8 / 82.3 / 80.9 / 81.7 %, no target for these three. Measured on an earlier tree. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
-| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | Worst of the four orientations 55 cycles (At Bn: one job spans 14,286 cycles and two jobs 22,533, so the second adds 8,247 cycles for its 8,192 cycles of passes). An Bn 36, An Bt 0, At Bt -12 cycles. The solo job and the pair share one orientation and 64-byte aligned buffers in each measurement, and the -12 cycles show that the comparison still carries an error of about that size. Measured on an earlier tree. | `make perf` (top_perf_queue_gap) |
-| Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 73 cycles, reset queue 183. Edge: reset queue 303, faulted queue idle before its last response. Server: reset queue 345, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures) |
-| Span of a job on another queue beside the faulted one, shared over solo | 1.003 (small, 64 x 64 x 64), 1.080 (edge, 128 x 128 x 256), 1.036 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures) |
+| MAC utilization, 512 x 512 x 1024, server, 250-cycle read latency, 10 % ready backpressure, orientations An Bn / An Bt / At Bn / At Bt | INT8: 94.0 % (139,417 cycles) / 95.6 % (137,102) / 92.0 % (142,522) / 93.9 % (139,649), target 85 % (at most 154,202 cycles). E4M3 93.9 / 95.1 / 92.3 / 93.5 %, INT4 88.8 / 91.7 / 83.1 / 88.9 %, MXFP4 81.8 / 82.3 / 80.9 / 81.7 %, no target for these three. | `make perf` (top_perf_gemm_nn, _nt, _tn, _tt, with +FORMAT=) |
+| Gap between two queued 256 x 256 x 256 INT8 jobs, server, target 200 cycles | Worst of the four orientations 55 cycles (At Bn: one job spans 14,286 cycles and two jobs 22,533, so the second adds 8,247 cycles for its 8,192 cycles of passes). An Bn 36, An Bt 0, At Bt -12 cycles. The solo job and the pair share one orientation and 64-byte aligned buffers in each measurement, and the -12 cycles show that the comparison still carries an error of about that size. | `make perf` (top_perf_queue_gap) |
+| Faulted or reset queue idle after its last response, target 1,000 cycles | Small: faulted queue 110 cycles, reset queue 32. Edge: reset queue 177, faulted queue idle before its last response. Server: reset queue 514, faulted queue idle before its last response. | `make test` (top_fault_isolation_figures, small and edge), `make long` (server) |
+| Span of a job on another queue beside the faulted one, shared over solo | 1.000 (small, 64 x 64 x 64), 1.059 (edge, 128 x 128 x 256), 1.039 (server, 256 x 256 x 256), target at most 1.25 | `make test` (top_fault_isolation_figures, small and edge), `make long` (server) |
 | Upset campaign, small build | 600 upsets in INT8 and INT4 jobs (seed 2026): 546 without effect, 51 corrected, 3 detected, none missed, so every upset with an effect was detected or corrected. | `dv/fault/campaign.sh -b small -n 600 -s 2026`; `dv/fault/campaign.sh -b small -n 50` (suite fault_small of `make test`) |
-| Upset campaign, server build | 2,000 upsets in INT8 and INT4 jobs (seed 2026), run to the end: 1,740 without effect, 232 corrected, 28 detected, no wrong result and no hang, so 100.00 % of the 260 upsets with an effect were detected or corrected (13.00 % of all upsets), target 99 %. 662 upsets fell in the array, 968 in the accumulator and 334 in the feeder. 153 upsets of a product or negate bit in an idle cycle fired the array cell's bubble assertions, 150 of them without effect and 3 corrected. Four simulations took 25 minutes at about 370 cycles a second each. | `make campaign CAMPAIGN_JOBS=4`, built with `ABX_OPT_FAST=-O2` |
-| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 63.9 / 64.0 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server, measured on an earlier tree: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
+| Upset campaign, server build | 2,000 upsets in INT8 and INT4 jobs (seed 2026), run to the end: 1,740 without effect, 234 corrected, 26 detected, no wrong result and no hang, so 100.00 % of the 260 upsets with an effect were detected or corrected (13.00 % of all upsets), target 99 %. 695 upsets fell in the array, 965 in the accumulator and 340 in the feeder. 106 upsets of a product or negate bit in an idle cycle fired the array cell's bubble assertions, 102 of them without effect and 4 corrected, and one upset of a cell's drain flag fired the array's check that a half row drains one cell a cycle, without effect. Four simulations took 38 minutes at about 230 cycles a second each on a loaded machine. | `make campaign CAMPAIGN_JOBS=4`, built with `ABX_OPT_FAST=-O2` |
+| Products a busy array cycle (ARRAY_BUSY), orientations An Bn / At Bn / An Bt / At Bt | Small: INT8 63.9 / 64.0 / 64.0 / 64.0 against 64, E4M3 63.9 / 64.0 / 64.0 / 64.0 against 64, INT4 and MXFP4 128.0 in every orientation against 128. Edge: INT8 511.0 / 512.0 / 512.0 / 512.0 against 512, INT4 1,020.0 / 1,024.0 / 1,024.0 / 1,024.0 against 1,024. Server: INT8 and E4M3 2,043.0 / 2,044.0 / 2,048.0 / 2,048.0 against 2,048, INT4 and MXFP4 4,086.0 / 4,082.0 / 4,096.0 / 4,096.0 against 4,096. | `make test` (top_rate_int8, top_rate_e4m3, top_rate_int4, top_rate_mxfp4 in suites top_small and top_edge), `make perf` (server) |
 | Feeder rate, small build, all four orientations | INT8 and E4M3 one K a busy cycle, INT4 and MXFP4 one K pair a busy cycle, in every orientation, with the testbench's A, B and scale ports answering without and with the scratchpad's bank conflicts | `dv/unit/feed/run.sh` |
 | Array busy cycles over the span of a 512 x 512 x 1024 job, server, sequencer with behavioural neighbours (250-cycle loads at 90 % acceptance) | INT8 100 %, INT4 99.2 % (4,064 of 4,096 products a cycle), MXFP4 99.6 % (4,080 of 4,096); 97.9 % over the whole run from the first load | `dv/unit/seq/run.sh` (perf_gemm) |
 | Read engine, 8-beat rows of one queue, 250-cycle latency, 10 % ready backpressure | 0.859 beats a cycle (server), 0.890 (edge) | `dv/unit/rdma/run.sh` |
@@ -122,11 +122,11 @@ Each figure below names the target or script that measured it. Targets that are 
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (1,004 of 1,010 points), branches 98.8 % (1,901 of 1,924), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the eight-core `.ci/run` at commit 23a986d) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33). The 29 killed rows run in CI, and all of them were killed in the eight-core `.ci/run` at commit 23a986d and the two-core run at 2294b2c. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build, on this tree: the four cycle budget and queue reset race tests of the server list pass. The other 46 tests of the server list, the 30 tests of the server long list, the 21 rows of `dv/tests/fault_server.list`, the 21 rows of `dv/tests/server_perf.list` and the accumulator unit testbench's server configuration (101 tests) have not been run on this tree. On an earlier tree they all passed. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the 50 tests of the server list, the 30 tests of the server long list, the 23 tests of suite fault_server and the 21 rows of `dv/tests/server_perf.list` pass, none fails. The accumulator unit testbench's server configuration has not been run on this tree. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,763 cells, worst setup slack +254.3 ps (WC) and +495.1 ps (BC), worst hold slack +23.2 ps (WC) and +40.6 ps (BC), 38 minutes with three cores, 5.6 GB. csr: 15,780 cells, setup +274.4 ps (WC) and +489.3 ps (BC), hold +25.5 ps (WC) and +38.0 ps (BC), 48 minutes with two cores, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,834 cells, setup +246.8 ps (WC) and +779.3 ps (BC), hold +22.1 ps (WC) and +34.8 ps (BC), 42 minutes with three cores, 7.5 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes with two cores, 8.6 GB. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB. Each with no DRC violation, every net routed and no negative slack, on a shared machine. On this tree `pnr/run.sh` finds the inputs of seq, csr and ras (the unit's preprocessed sources, the settings, the SDC, the report script and the tool versions) equal to those of their layouts and reports them up to date. The source files, the SDC, the report script and the config of cmpl and array are unchanged since their layouts. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq ras" PNR_CORES=3`, `make pnr PNR_UNITS="csr cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
 | Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 544,423 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 25 minutes 51 s together on a loaded machine, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
-| Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model, on an earlier tree | `make long` (top_mxfp4_super_tile) |
+| Full-size MXFP4 super-tile, 256 x 256 x 1024 in every transpose combination, server | 4 jobs, 1,048,576 D bytes equal to the model | `make long` (top_mxfp4_super_tile) |
 
 ### Timing
 
