@@ -153,9 +153,9 @@ Weaknesses found by review, probes and unit tests
        limit keeps its progress lines.
    * - Accumulator unit testbench on the server configuration
      - The accumulator testbench's test program builds without C++
-       optimization, because gcc takes over an hour to optimize it. On an
-       earlier tree its server configuration built in 338 s and ran 3,002 s,
-       with 101 tests passed and none failed (seed 1), so it runs in
+       optimization, because gcc takes over an hour to optimize it. Its server
+       configuration built in 531 s and ran its 101 tests in about an hour on
+       a loaded machine, all passed (seed 1), so it runs in
        ``make long`` (suite acc_server) and CI runs the small and edge
        configurations.
    * - Pass number check at a block's first column

@@ -122,7 +122,7 @@ Each figure below names the target or script that measured it. Targets that are 
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (1,004 of 1,010 points), branches 98.8 % (1,901 of 1,924), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the eight-core `.ci/run` at commit 23a986d) |
 | Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33). The 29 killed rows run in CI, and all of them were killed in the eight-core `.ci/run` at commit 23a986d and the two-core run at 2294b2c. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
-| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the 50 tests of the server list, the 30 tests of the server long list, the 23 tests of suite fault_server and the 21 rows of `dv/tests/server_perf.list` pass, none fails. The accumulator unit testbench's server configuration has not been run on this tree. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server) |
+| Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the 50 tests of the server list, the 30 tests of the server long list, the 23 tests of suite fault_server and the 21 rows of `dv/tests/server_perf.list` pass, none fails. The accumulator unit testbench's server configuration (suite acc_server, 101 tests) passes. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server, acc_server) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,763 cells, worst setup slack +254.3 ps (WC) and +495.1 ps (BC), worst hold slack +23.2 ps (WC) and +40.6 ps (BC), 38 minutes with three cores, 5.6 GB. csr: 15,780 cells, setup +274.4 ps (WC) and +489.3 ps (BC), hold +25.5 ps (WC) and +38.0 ps (BC), 48 minutes with two cores, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,834 cells, setup +246.8 ps (WC) and +779.3 ps (BC), hold +22.1 ps (WC) and +34.8 ps (BC), 42 minutes with three cores, 7.5 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes with two cores, 8.6 GB. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB. Each with no DRC violation, every net routed and no negative slack, on a shared machine. On this tree `pnr/run.sh` finds the inputs of seq, csr and ras (the unit's preprocessed sources, the settings, the SDC, the report script and the tool versions) equal to those of their layouts and reports them up to date. The source files, the SDC, the report script and the config of cmpl and array are unchanged since their layouts. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq ras" PNR_CORES=3`, `make pnr PNR_UNITS="csr cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
 | Gate-level check, gate-level build (`ABX_BUILD_GL`), ASAP7 cell models in Icarus | 544,423 cells. From X, the twelve control outputs of `abx_top` are low in reset and known on every one of 1,155 checked cycles; one INT8 job with its used ring: 278 bytes of D, status and used ring and 65,530 bytes of host memory equal to the model. Synthesis and Icarus run 25 minutes 51 s together on a loaded machine, 6.0 GB peak. | `make gl` |
 | Murphi ring models | 833,747 and 337,702 states, no error | `make model` |
