@@ -66,19 +66,19 @@ The unit testbenches run in `make test` on the small build with coverage instrum
 
 The server list on the server build (suite top_server, `dv/tests/server.list`) runs in `make long` and not in `make test`, because its testbench takes about 20 minutes to compile. Every test of that list also runs in CI on the wide build. The longest test on the server build, top_port_limits of the server long list (`dv/tests/server_long.list`), takes 2,630,665 cycles and ran 6,894 s at about 380 cycles a second on a loaded machine.
 
-`taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 5,007 s of wall time (83.5 minutes, limit 120) and 8,849 s of CPU time (user and system, `/usr/bin/time -v`), with 1,956 passed and 0 failed, and its largest process peaked at 5.5 GB. It ran at commit 2294b2c, which has the test lists of this tree, while layouts and a synthesis kept the other six cores busy. The lane of lint, elab, formal and mutants ended after 2,639 s, and the test lane set the total. The table below gives that run's figures.
+`taskset -c 0,1 bash .ci/run` on a clean clone of this tree with an empty HOME took 5,469 s of wall time (91.2 minutes, limit 120) and 9,829 s of CPU time (user and system, `/usr/bin/time -v`), with 1,956 passed and 0 failed, and its largest process peaked at 5.5 GB. The lane of lint, elab, formal and mutants ended after 3,099 s, and the test lane set the total. The table below gives that run's figures.
 
 | CI target or suite, two-core run | wall | CPU |
 |---|---|---|
-| top_small (small, fault-injection testbench with coverage), 113 of 113 pass | 1,066 s | 954 s |
-| top_wide (wide), 50 of 50 pass | 534 s | 530 s |
-| top_edge (edge), 83 of 83 pass | 1,146 s | 1,151 s |
-| test (the three suites above and the unit testbenches) | 4,996 s | 6,112 s |
-| mutants (29 rows) | 1,877 s | 1,953 s |
-| elab | 319 s | 318 s |
-| formal | 313 s | 324 s |
-| lint | 130 s | 130 s |
-| coverage (reads the data of test) | 7 s | 6 s |
+| top_small (small, fault-injection testbench with coverage), 113 of 113 pass | 1,176 s | 1,111 s |
+| top_wide (wide), 50 of 50 pass | 600 s | 561 s |
+| top_edge (edge), 83 of 83 pass | 1,343 s | 1,298 s |
+| test (the three suites above and the unit testbenches) | 5,464 s | 6,585 s |
+| mutants (29 rows) | 2,146 s | 2,271 s |
+| elab | 381 s | 381 s |
+| formal | 425 s | 437 s |
+| lint | 147 s | 146 s |
+| coverage (reads the data of test) | 5 s | 5 s |
 
 | target | what it runs | in CI |
 |---|---|---|
@@ -120,7 +120,7 @@ Each figure below names the target or script that measured it. Targets that are 
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, server build | 8,391,925 cells, 1,271,326 flops, 1,585 RAM macros, 1,754,012 um2. Worst setup slack +67.2 ps (`u_ras/g_ctx[3].u_ctx/o_abort` to `u_seq/run_r`), no failing endpoint, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +118.6 ps, hold slack +161.8 ps. | `make -j2 synth BUILD=server STA_JOBS=2` (runs `make sta BUILD=server`) |
 | Timing, whole design, ASAP7, slow corner, 1.74 ns, edge build | 2,170,191 cells, 368,036 flops, 396 RAM macros, 462,641 um2. Worst setup slack +64.7 ps (`u_feed/u_port_a/o_sp_req` through the scratchpad bank arbiter's ready into `u_feed/u_port_b`), no failing endpoint, worst hold slack +73.8 ps. Reset input, timed like every other input: setup slack +162.5 ps, hold slack +182.3 ps. | `make synth BUILD=edge` (runs `make sta BUILD=edge`) |
 | Coverage, small build, top-level list, upset tests and unit testbenches | lines 99.4 % (1,004 of 1,010 points), branches 98.8 % (1,901 of 1,924), 113 of 115 cover points hit (the avail.idx and used.idx wraps only in `make long`), excluded points listed with reasons | `make coverage` (in the eight-core `.ci/run` at commit 23a986d) |
-| Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33). The 29 killed rows run in CI, and all of them were killed in the eight-core `.ci/run` at commit 23a986d and the two-core run at 2294b2c. | `make mutants` |
+| Mutants (deliberate test bugs) | 30 rows with a verdict: 29 killed, 1 waived as equivalent (m33). The 29 killed rows run in CI, and all of them were killed in the eight-core `.ci/run` at commit 23a986d and in the two-core run. | `make mutants` |
 | Formal | completion order per queue and across the four queues of the used-ring writer proved (k-induction), nothing lost or duplicated across a queue reset proved (abc pdr), the chain walker's phase bounds (abc pdr) and its whole-walk bound (k-induction on the proved phase bounds) proved on two queues and two contexts, all without a depth limit. Tables below. | `make formal` |
 | Top-level suites | Small build, in CI: the small list, the upset tests of `dv/tests/fault_small.list` and a 50-upset campaign sample on the fault-injection testbench with coverage, all pass. Wide build, in CI: the 50 tests of the server list, all pass. Edge build, in CI: 83 tests, all pass. Every top-level test fails on any simulator error, so also on a failed RTL assertion after an upset. Server build: the 50 tests of the server list, the 30 tests of the server long list, the 23 tests of suite fault_server and the 21 rows of `dv/tests/server_perf.list` pass, none fails. The accumulator unit testbench's server configuration (suite acc_server, 101 tests) passes. | `make test` (suites top_small, top_wide, top_edge); `make perf`; `make long` (suites top_server, server_long, fault_server, acc_server) |
 | Layout, ASAP7, 1.74 ns, layout build (4 x 8 array, 32 x 32 super-tiles, K step 64, 32 KiB scratchpad, 256-bit port, two queues, two contexts, two post lanes) | seq: 16,763 cells, worst setup slack +254.3 ps (WC) and +495.1 ps (BC), worst hold slack +23.2 ps (WC) and +40.6 ps (BC), 38 minutes with three cores, 5.6 GB. csr: 15,780 cells, setup +274.4 ps (WC) and +489.3 ps (BC), hold +25.5 ps (WC) and +38.0 ps (BC), 48 minutes with two cores, 5.5 GB. ras (25 % core utilization, because its 4,021 pins need a longer die edge): 21,834 cells, setup +246.8 ps (WC) and +779.3 ps (BC), hold +22.1 ps (WC) and +34.8 ps (BC), 42 minutes with three cores, 7.5 GB. cmpl: 30,794 cells, setup +257.9 ps (WC) and +487.4 ps (BC), hold +58.1 ps (WC) and +42.3 ps (BC), 58 minutes with two cores, 8.6 GB. array, at the reduced layout build's sizes (`ABX_BUILD_PNR_MIN`, 2 x 8 array with integer formats): 27,245 cells, setup +214.3 ps (WC) and +991.7 ps (BC), hold +52.4 ps (WC) and +41.4 ps (BC), 30 minutes with three cores, 7.8 GB. Each with no DRC violation, every net routed and no negative slack, on a shared machine. On this tree `pnr/run.sh` finds the inputs of seq, csr and ras (the unit's preprocessed sources, the settings, the SDC, the report script and the tool versions) equal to those of their layouts and reports them up to date. The source files, the SDC, the report script and the config of cmpl and array are unchanged since their layouts. The other seven units have not been laid out (`doc/known_issues.rst`). | `make pnr PNR_UNITS="seq ras" PNR_CORES=3`, `make pnr PNR_UNITS="csr cmpl" PNR_CORES=2`, `make pnr PNR_UNITS=array PNR_CORES=3`, `make pnr-check` |
