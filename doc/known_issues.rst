@@ -118,8 +118,8 @@ Weaknesses found by review, probes and unit tests
    * - Server simulation speed
      - The flat server testbench runs at about 240 to 540 cycles a second on
        a loaded machine (``make long``, server long list), because Verilator
-       emits the MAC cell's code once per instance, and top_port_limits takes
-       2.6 million cycles (115 minutes at 382 cycles a second). The hierarchical
+       emits the MAC cell's code once per instance, so top_port_limits runs
+       for about two hours (README). The hierarchical
        build (``ABX_HIER=1``) compiles each repeated cell once, but it ran
        top_fp_drain_spacing at 44 cycles a second against 215 for the flat
        build, started side by side, so it stays off by default.
